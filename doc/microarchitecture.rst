@@ -1,0 +1,224 @@
+Microarchitecture
+=================
+
+The agent is built from seven units around one shared package (``tst_pkg``).
+Every unit is one or more ``tst_`` modules that take ``CFG`` (a ``tst_cfg_t``)
+and the struct types they carry as type parameters. Units that serve one ring
+(the ring stop and the snoop engine) are instantiated once per ring with the
+``RING`` parameter; everything else is shared by both rings. The channels
+between units are the structs of the package's channel section. This page says
+who drives each channel and what a unit may rely on at its boundary.
+
+Unit boundaries
+---------------
+
+.. code-block:: text
+
+                 core_req core_wb      core_rsp probe probe_rsp
+                     |      |             ^       ^      |
+                  +--v------v-------------+-------+------v--+
+                  |               tst_core_port             |
+                  +--+------+----------+-----------+--------+
+        alloc/merge  |      | victim   | tag rd/upd| data rd/beat
+                  +--v----+ +--v------+ +v---------+ +-------v---+
+                  | mshr  | | evict   | | tag      | | data      |
+                  | file  | |         | | array    | | array     |
+                  +-+-+---+ +--+---+--+ +----+-----+ +---+-------+
+             take | | out      | out         | snoop rd/wr | snoop rd
+                  | |  +-------v---v---------v-----------v---+
+                  | |  |     tst_snoop_engine (one per ring)  |
+                  | |  +---+----------------+--------------+--+
+                  | |      ^ snoop_req      | tok/data out | ret
+                  +-v------+----------------v--------------v--+
+                  |       tst_ring_stop (one per ring)        |
+                  +---+-----------------------------------+---+
+                 ring in (req, tok, data)        ring out
+
+Ownership rules
+---------------
+
+The snoop copy of the tags is the reference for token counts of every line
+that has no outstanding MSHR, and the snoop engine is the only unit that
+lowers such a count. Once an MSHR is outstanding the MSHR holds the line's
+token state and the snoop engine records requests for it instead of answering
+from the tags. The core port is the only unit that writes the L1 bits and the
+only unit that drives the L1's probe channel.
+
+Every token or data message this agent sends on a ring leaves through that
+ring's outbound queue in the snoop engine, in the order the messages were
+decided. Snoop answers are pushed by the snoop pipeline itself and never wait;
+MSHR hand-ons and forwards and victim messages are pushed through valid/ready
+ports that yield to it. Data is attached just before injection, from the data
+array or the victim buffer.
+
+A local request, a local outbound push and a victim or MSHR hand-over for a
+line are all held while a request for that line is in the snoop pipeline. The
+pipeline exports the line of each of its stages (``busy_line_t``, stages 0 to
+3, stage 0 being the request in the stop's input register) for this check.
+
+The core pipeline replays an access whose stage-2 line, or the line of the way
+it chose as a victim, matches a busy line of either ring.
+
+Channels
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - channel
+     - from
+     - to
+     - type
+     - handshake
+   * - snoop request
+     - ring stop
+     - snoop engine
+     - ``ring_req_t``
+     - none, taken every cycle
+   * - return into buffer
+     - ring stop
+     - snoop engine
+     - ``ring_tok_t``
+     - stop checks the registered ``ret_room``
+   * - token and data injection
+     - snoop engine
+     - ring stop
+     - ``ring_tok_t``, ``ring_data_t``
+     - valid/ready, ready means injected this cycle
+   * - request injection
+     - MSHR file
+     - ring stop
+     - ``ring_req_t``
+     - valid/ready, ready means injected this cycle
+   * - MSHR view
+     - MSHR file
+     - stop, snoop, core port
+     - ``mshr_view_t`` per entry
+     - registered state
+   * - take
+     - ring stop
+     - MSHR file
+     - ``mshr_take_t``, one per subring and ring
+     - none, taken every cycle
+   * - own request back
+     - ring stop
+     - MSHR file
+     - ``req_back_t``
+     - none
+   * - record, holder note
+     - snoop engine
+     - MSHR file
+     - ``mshr_record_t``, ``mshr_holder_t``
+     - none
+   * - outbound push
+     - MSHR file, evict
+     - snoop engine
+     - ``out_desc_t``
+     - valid/ready
+   * - busy lines
+     - snoop engine
+     - stop, MSHR, evict, core port
+     - ``busy_line_t`` x 4
+     - registered state (stage 0 is the stop's input)
+   * - victim view
+     - evict
+     - snoop engine, core port
+     - ``victim_view_t`` per entry
+     - registered state
+   * - victim claim, release
+     - snoop engine
+     - evict
+     - ``victim_event_t``
+     - none
+   * - allocate, merge
+     - core port
+     - MSHR file
+     - ``mshr_alloc_t``, ``mshr_merge_t``
+     - valid/ready
+   * - collect
+     - evict
+     - MSHR file
+     - ``mshr_alloc_t``
+     - valid/ready
+   * - victim hand-over
+     - core port
+     - evict
+     - ``victim_req_t``
+     - valid/ready
+   * - MSHR response
+     - MSHR file
+     - core port
+     - ``core_rsp_t`` beats with the line address
+     - valid/ready
+   * - probe service
+     - snoop engines, MSHR, evict
+     - core port
+     - ``probe_req_t``, ``probe_done_t``
+     - valid/ready, answers in order per requester
+   * - core tag read
+     - core port
+     - tag array
+     - address, then ``tag_way_t`` x ways next cycle
+     - valid/ready
+   * - core-side tag write
+     - core port, MSHR, evict
+     - tag array
+     - ``tag_update_t``
+     - valid/ready
+   * - snoop tag read and write
+     - snoop engine
+     - tag array
+     - address, ``tag_way_t`` x ways, ``snoop_tag_write_t``
+     - none
+   * - snoop data read
+     - snoop engine
+     - data array
+     - ``data_snoop_read_t``
+     - none, data after ``DataReadLatency``
+   * - core data read
+     - core port
+     - data array
+     - ``data_line_ref_t``
+     - grant in the same cycle, data after ``DataReadLatency``
+   * - fill, line load
+     - MSHR file
+     - data array
+     - ``data_fill_t``, ``data_line_ref_t``
+     - valid/ready
+   * - beat write
+     - core port
+     - data array
+     - ``data_beat_write_t``
+     - valid/ready
+   * - victim capture
+     - evict
+     - data array
+     - ``victim_capture_t``
+     - valid/ready, done event when the line is in the buffer
+   * - errors, events
+     - every unit
+     - register block
+     - ``error_event_t``, ``event_pulses_t``
+     - none
+
+Tag copies
+----------
+
+A core-side write names the fields it changes in ``tag_mask_t``. The tag array
+makes both copies converge: a core read returns the core copy merged with
+snoop writes still queued towards it, and a snoop read returns the snoop copy
+merged with core-side writes still queued towards it. Snoop writes change only
+tokens and prio. Core-side writes change the tag, the dirty bit and the L1
+bits, and change tokens and prio only when installing or evicting a line that
+the snoop engine cannot touch at that time (an outstanding MSHR's line, or a
+way being handed to the evict unit in a cycle with no busy match).
+
+Priority of a snoop lookup
+--------------------------
+
+A request is judged against, in this order: an outstanding MSHR for the line
+(record), an unsent victim entry (answer from the entry), a buffered return
+(its tokens go to a GETM or COLLECT source), the tag state (holder answer).
+An allocated MSHR that is not yet outstanding does not change the answer, but
+the snoop engine sends it a holder note with the line's new state so that the
+MSHR's copy of its own line's tokens stays exact until its request leaves.

@@ -1,0 +1,28 @@
+// Reset synchronizer wrapper: asynchronous assertion, synchronous release
+module tst_sync_reset #(
+  parameter int unsigned STAGES = 2
+) (
+  input  logic clk_i,
+  input  logic rst_ni,
+  output logic rst_no
+);
+
+  logic [STAGES-1:0] sync_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sync_q <= '0;
+    end else begin
+      sync_q <= {sync_q[STAGES-2:0], 1'b1};
+    end
+  end
+
+  assign rst_no = sync_q[STAGES-1];
+
+`ifndef SYNTHESIS
+  // The output can only rise once the whole chain has seen the input high
+  a_release_through_chain: assert property (@(posedge clk_i) $rose(rst_no) |-> &sync_q)
+  else $error("tst_sync_reset: release before the chain filled");
+`endif
+
+endmodule
