@@ -92,7 +92,7 @@ package tst_pkg;
     return ring ? stop_id_t'(from - to) : stop_id_t'(to - from);
   endfunction
 
-  // Ring messages; valid and want belong to the slot
+  // Ring messages; valid, want and mark belong to the slot
   typedef enum logic [1:0] {
     REQ_GETS = 2'd0,
     REQ_GETM = 2'd1,
@@ -102,6 +102,7 @@ package tst_pkg;
   typedef struct packed {
     logic valid;
     logic want;
+    logic mark;
     line_addr_t addr;
     ring_req_kind_e kind;
     stop_id_t source;
@@ -110,6 +111,7 @@ package tst_pkg;
   typedef struct packed {
     logic valid;
     logic want;
+    logic mark;
     line_addr_t addr;
     token_count_t tokens;
     logic prio;
@@ -121,6 +123,7 @@ package tst_pkg;
   typedef struct packed {
     logic valid;
     logic want;
+    logic mark;
     line_addr_t addr;
     token_count_t tokens;
     logic prio;
@@ -334,10 +337,12 @@ package tst_pkg;
     line_addr_t addr;
   } req_back_t;
 
-  // Victim entries not yet sent, seen by the snoop engine and the core port
+  // Victim entries, seen by the snoop engine and the core port; prepared once
+  // the L1 has been probed and the line is in the victim buffer
   typedef struct packed {
     logic valid;
     logic unsent;
+    logic prepared;
     line_addr_t addr;
     way_idx_t way;
     line_state_t state;

@@ -1,0 +1,337 @@
+Interface
+=========
+
+``tst_l2c`` is one caching agent: the L2 of one core and its stop on the ring.
+This page specifies what is seen at its ports and registers. The coherence
+rules that decide which messages a stop sends and takes are in the protocol
+chapter (``protocol.rst``); here they appear only where they show at a port.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - default
+     - meaning
+   * - ``CFG``
+     - ``TstCfgDefault``
+     - build configuration (``tst_cfg_t``), see below
+   * - ``core_req_t``, ``core_wb_t``, ``core_rsp_t``, ``probe_t``, ``probe_rsp_t``
+     - ``tst_pkg`` types
+     - L1 channel payloads
+   * - ``ring_req_t``, ``ring_tok_t``, ``ring_data_t``
+     - ``tst_pkg`` types
+     - ring slot formats
+
+.. list-table:: ``tst_cfg_t`` fields
+   :header-rows: 1
+
+   * - field
+     - full build
+     - meaning
+   * - ``NUM_STOPS``
+     - 16
+     - stops on the ring, agents and memory stops together, at most 16
+   * - ``MEM_STOP_ID``
+     - {15, 7}
+     - stop of the home memory for PA[7] = 1 and PA[7] = 0
+   * - ``RING_COUNT``
+     - 2
+     - 1 or 2; with 2, a line uses ring PA[6]
+   * - ``EXCLUSIVE_GRANT``
+     - 1
+     - grant unique to a read-shared when the L2 holds all 16 tokens
+   * - ``SETS``, ``WAYS``
+     - 512, 8
+     - L2 geometry (64-byte lines)
+   * - ``MSHRS``, ``MERGES``
+     - 16, 4
+     - outstanding misses, and core requests per MSHR
+   * - ``VICTIMS``
+     - 8
+     - victim buffer entries
+   * - ``RETURN_ENTRIES``
+     - 2
+     - return buffer entries per ring
+   * - ``RSP_QUEUE_DEPTH``
+     - 312
+     - outbound descriptors per ring, (agents - 1) x (MSHRS + VICTIMS)
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - description
+   * - ``clk_i``
+     - in
+     - logic
+     - the one clock (333 MHz)
+   * - ``rst_ni``
+     - in
+     - logic
+     - asynchronous active-low reset, released synchronously inside
+   * - ``stop_id_i``
+     - in
+     - ``stop_id_t``
+     - this stop's position on the ring, static
+   * - ``core_req_valid_i``, ``core_req_ready_o``, ``core_req_i``
+     - in, out, in
+     - ``core_req_t``
+     - L1 misses: ID, kind, line address
+   * - ``core_wb_valid_i``, ``core_wb_ready_o``, ``core_wb_i``
+     - in, out, in
+     - ``core_wb_t``
+     - L1 writebacks, two beats per line
+   * - ``core_rsp_valid_o``, ``core_rsp_ready_i``, ``core_rsp_o``
+     - out, in, out
+     - ``core_rsp_t``
+     - grants, two data beats or one dataless beat
+   * - ``probe_valid_o``, ``probe_ready_i``, ``probe_o``
+     - out, in, out
+     - ``probe_t``
+     - invalidate or downgrade the L1's copy of a line
+   * - ``probe_rsp_valid_i``, ``probe_rsp_ready_o``, ``probe_rsp_i``
+     - in, out, in
+     - ``probe_rsp_t``
+     - probe answers, in probe order
+   * - ``ring_req_i``, ``ring_req_o``
+     - in, out
+     - ``ring_req_t [1:0]``
+     - request subring slot of ring 0 and ring 1
+   * - ``ring_tok_i``, ``ring_tok_o``
+     - in, out
+     - ``ring_tok_t [1:0]``
+     - token subring slot of each ring
+   * - ``ring_data_i``, ``ring_data_o``
+     - in, out
+     - ``ring_data_t [1:0]``
+     - data subring slot of each ring
+   * - ``apb_psel_i``, ``apb_penable_i``, ``apb_pwrite_i``
+     - in
+     - logic
+     - APB control
+   * - ``apb_paddr_i``, ``apb_pwdata_i``
+     - in
+     - logic [11:0], [31:0]
+     - APB address and write data
+   * - ``apb_prdata_o``, ``apb_pready_o``, ``apb_pslverr_o``
+     - out
+     - logic [31:0], logic, logic
+     - APB read data and response
+   * - ``irq_o``
+     - out
+     - logic
+     - an unmasked error status bit is set
+
+Every L1 channel is valid/ready: a transfer happens in a cycle where both are
+high, and a valid payload is held until it is accepted. The ring has no
+handshake. Ring 0 input comes from the previous stop (ID - 1) and ring 0
+output goes to the next (ID + 1); ring 1 runs the other way. In a one-ring
+build the ring 1 outputs are held invalid and its inputs are ignored.
+
+L1 requests
+-----------
+
+``core_req_t`` carries a 6-bit ID chosen by the L1, the kind and the line
+address (PA[39:6]). Kinds are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - kind
+     - L1 holds
+     - answer
+   * - ``CORE_READ_SHARED``
+     - nothing
+     - two data beats, grant shared; grant unique when the L2 holds all 16
+       tokens and ``EXCLUSIVE_GRANT`` is set
+   * - ``CORE_READ_UNIQUE``
+     - nothing
+     - two data beats, grant unique
+   * - ``CORE_UPGRADE``
+     - a shared copy
+     - one dataless beat with grant unique; two data beats with grant unique
+       when the L1-present bit was cleared before the answer (a probe
+       collected the copy)
+
+A response carries the request's ID. Each data response is two beats, beat 0
+(bytes 0 to 31 of the line) first, with ``last`` set on beat 1 only. A
+dataless grant is one beat with ``has_data`` clear and ``last`` set. Beats of
+one response are never interleaved with another response's.
+
+An L2 hit with the needed permission (at least one token for a read, all 16
+for a write) answers with its first beat on ``core_rsp`` 8 cycles after the
+request was accepted, when ``core_rsp_ready_i`` is high and no bank conflict
+or snoop update is in the way. Misses, and hits without enough tokens, are
+answered when the miss completes on the ring. Up to ``MSHRS`` lines can miss
+at once; further requests for a line that already has a miss outstanding
+merge into it (up to ``MERGES`` per line) and are answered in acceptance
+order. When no MSHR or merge slot is free, ``core_req_ready_o`` is low.
+
+Responses to different lines are in no fixed order. Responses to one line are
+in acceptance order.
+
+Writebacks
+----------
+
+``core_wb`` carries a dirty line in two beats; both beats carry the line
+address and beat 1 has ``last`` set. The L1 must not issue a request on
+``core_req`` for a line until the last beat of its writeback for that line
+has been accepted. The L2 orders every request accepted after that beat
+behind the writeback: the request sees the written data. A writeback for a
+line whose L1-present bit is already clear (a probe has collected it) is
+dropped without an error. The writeback channel never waits on ``core_req``
+or on a miss, so the L1 can always drain it.
+
+Probes
+------
+
+The L2 sends a probe before any token of a line the L1 may hold leaves the
+agent: ``PROBE_INVALIDATE`` when the L1 must drop its copy,
+``PROBE_DOWNGRADE`` when it may keep a shared copy but must give up a unique
+one. The L1 answers every probe in order on ``probe_rsp``: ``had_copy``, and
+``dirty`` with the line in two beats when its copy was modified; otherwise a
+single beat with ``last`` set. The L1 must answer without waiting on
+``core_req``, ``core_wb`` or ``core_rsp``. It must perform the access that a
+grant was for before answering a probe for that line, and answers a probe for
+a line still in its writeback buffer with that data (``dirty`` set). The L2
+never issues a probe for a line while a response for that line has been sent
+and not accepted.
+
+After a probe the L1 copy is gone (invalidate) or shared (downgrade). A
+writeback that crosses a probe for its line is dropped on arrival, because
+the probe answer already carried its data.
+
+Ring
+----
+
+Each ring has three subrings, each one register per stop. A message that
+arrives on ``ring_*_i`` leaves on ``ring_*_o`` in the next cycle unless this
+stop removes it, whatever the agent is doing. The stop injects into an empty
+slot, or into the slot it frees by removing a message in the same cycle.
+``valid`` flags a message; ``want`` and ``mark`` belong to the slot and are
+used for home-slot reservation (see the protocol chapter).
+
+Slots are numbered so that home-slot reservation works whatever the order in
+which stops leave reset. The stop with ID 0 sets ``mark`` on the slot it
+drives in its first cycle after reset; that slot is slot 0 of its subring, and
+``mark`` stays with the slot forever. Every stop aligns its slot counter when
+the marked slot arrives and injects nothing before that, so each stop waits at
+most one revolution after reset. Counting on from the mark, slot ``k`` is
+stop ``k``'s home slot. If stop 0 is a memory stop, the memory stop sets the
+mark by the same rule.
+
+Reset
+-----
+
+``rst_ni`` resets the whole agent. After reset the agent walks its tag arrays
+to invalid; during the walk ``core_req_ready_o`` and ``core_wb_ready_o`` are
+low, no probe is sent, and the stop forwards every ring message and snoops
+nothing (the agent holds no tokens). The first request accepted after the walk
+is served normally. The ring, every agent and the memory stops are reset
+together; resetting one agent alone while others run loses tokens and is
+outside the protocol. While ``rst_ni`` is low every ready output is low and
+every ring output is invalid.
+
+Registers
+---------
+
+The register block is an APB slave with 32-bit registers at word addresses.
+Accesses complete in one cycle (``apb_pready_o`` high in the access phase).
+An access to an unmapped address reads 0, writes nothing and sets
+``apb_pslverr_o``. The C header ``sw/tst_l2c_regs.h`` carries the same map.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - block identifier 0x74324C01
+   * - 0x004
+     - ``CONFIG``
+     - RO
+     - [4:0] NUM_STOPS, [5] two rings, [6] EXCLUSIVE_GRANT, [11:8]
+       MEM_STOP_ID[0], [15:12] MEM_STOP_ID[1], [19:16] log2 SETS, [31:24]
+       MSHRS
+   * - 0x008
+     - ``STOP_ID``
+     - RO
+     - [3:0] ``stop_id_i``
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - [0] tag walk done, agent active
+   * - 0x010
+     - ``ERR_STATUS``
+     - RW1C
+     - one sticky bit per error kind (bit = ``error_kind_e`` value)
+   * - 0x014
+     - ``ERR_MASK``
+     - RW
+     - 1 masks the error kind from ``irq_o``; reset 0
+   * - 0x018
+     - ``ERR_CAPTURE``
+     - RO
+     - [31] valid, [3:0] kind of the first error since ``ERR_STATUS`` was
+       last all clear
+   * - 0x01C
+     - ``ERR_ADDR_LO``
+     - RO
+     - line address [31:0] of the captured error
+   * - 0x020
+     - ``ERR_ADDR_HI``
+     - RO
+     - [1:0] line address [33:32] of the captured error
+   * - 0x03C
+     - ``COUNTER_CLEAR``
+     - WO
+     - writing 1 to bit n clears counter n
+   * - 0x040 + 4n
+     - counters
+     - RO
+     - n = 0 hits, 1 misses, 2 snoop responses, 3 forwards, 4 evictions,
+       5 collects, 6 returns; 32 bits, wrapping
+
+Error kinds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - kind
+     - raised when
+   * - 0
+     - ``ERR_TOKEN_COUNT``
+     - a token message with count 0 or above 16, or a data message above 16,
+       arrives; the message is removed
+   * - 1
+     - ``ERR_PRIO_ON_TOKEN_RING``
+     - a token message with P set arrives; the message is removed
+   * - 2
+     - ``ERR_PRIO_RETURN``
+     - a data message carrying P reaches its fdest untaken; the message is
+       removed
+   * - 3
+     - ``ERR_MERGE_OVERFLOW``
+     - an MSHR would hold more than 16 tokens
+   * - 4
+     - ``ERR_UNEXPECTED_MESSAGE``
+     - a message arrives for a line in a state that cannot take it
+   * - 5
+     - ``ERR_L1_PROTOCOL``
+     - the L1 breaks a rule of this page (a probe answer with no probe
+       outstanding, a writeback beat sequence out of order)
+
+``irq_o`` is high while any ``ERR_STATUS`` bit is set and not masked.
