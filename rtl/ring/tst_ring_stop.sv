@@ -1,0 +1,558 @@
+// Ring stop of one ring: one output register per subring and nothing that waits.
+// Every message that arrives is judged in its arrival cycle from registered
+// state only, and then either leaves through the output register in the next
+// cycle or is removed into a take, the return buffer, the error capture or, for
+// an own request, the MSHR file. Local messages fill empty or freed slots under
+// home-slot reservation, and a local request also waits while its line is in
+// the snoop pipeline.
+module tst_ring_stop #(
+  parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
+  parameter int unsigned RING = 0,
+  parameter type ring_req_t = tst_pkg::ring_req_t,
+  parameter type ring_tok_t = tst_pkg::ring_tok_t,
+  parameter type ring_data_t = tst_pkg::ring_data_t
+) (
+  input  logic                                              clk_i,
+  input  logic                                              rst_ni,
+  input  tst_pkg::stop_id_t                                 stop_id_i,
+  input  logic                                              active_i,
+  input  ring_req_t                                         ring_req_i,
+  output ring_req_t                                         ring_req_o,
+  input  ring_tok_t                                         ring_tok_i,
+  output ring_tok_t                                         ring_tok_o,
+  input  ring_data_t                                        ring_data_i,
+  output ring_data_t                                        ring_data_o,
+  output ring_req_t                                         snoop_req_o,
+  input  tst_pkg::busy_line_t    [tst_pkg::SnoopStages-1:0] busy_i,
+  input  logic                                              ret_room_i,
+  output ring_tok_t                                         ret_o,
+  input  tst_pkg::mshr_view_t    [           CFG.MSHRS-1:0] mshr_view_i,
+  output tst_pkg::mshr_take_t                               take_tok_o,
+  output tst_pkg::mshr_take_t                               take_data_o,
+  output tst_pkg::req_back_t                                req_back_o,
+  input  logic                                              req_inject_valid_i,
+  input  ring_req_t                                         req_inject_i,
+  output logic                                              req_inject_ready_o,
+  input  logic                                              tok_inject_valid_i,
+  input  ring_tok_t                                         tok_inject_i,
+  output logic                                              tok_inject_ready_o,
+  input  logic                                              data_inject_valid_i,
+  input  ring_data_t                                        data_inject_i,
+  output logic                                              data_inject_ready_o,
+  output tst_pkg::error_event_t                             error_o,
+  output tst_pkg::event_pulses_t                            events_o
+);
+
+  typedef struct packed {
+    logic valid;
+    logic want;
+    logic mark;
+  } slot_bits_t;
+
+  // Build checks
+  if (CFG.NUM_STOPS < 2 || CFG.NUM_STOPS > (1 << tst_pkg::StopBits)) begin : g_bad_stops
+    $error("tst_ring_stop: NUM_STOPS must be 2 to 16");
+  end
+  if (CFG.MSHRS < 1 || CFG.MSHRS > (1 << tst_pkg::MshrIdxBits)) begin : g_bad_mshrs
+    $error("tst_ring_stop: MSHRS must be 1 to 16");
+  end
+
+  // The stop takes part from the second cycle after reset, so that nothing
+  // but invalid outputs is seen while rst_ni is low, whatever active_i does.
+  logic live_q;
+  logic act;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  assign act = live_q && active_i;
+
+  // ---------------------------------------------------------------------------
+  // Request subring
+  // ---------------------------------------------------------------------------
+  logic       req_own;
+  logic       req_free;
+  logic       busy_hit;
+  logic       req_fire;
+  logic       req_mark;
+  logic       req_want;
+  logic       req_aligned;
+  ring_req_t  req_next;
+  slot_bits_t req_bits_next;
+  ring_req_t  req_q;
+  slot_bits_t req_bits_q;
+
+  // Own request back after its revolution
+  assign req_own  = act && ring_req_i.valid && (ring_req_i.source == stop_id_i);
+  assign req_free = !ring_req_i.valid || req_own;
+
+  always_comb begin
+    req_back_o       = '0;
+    req_back_o.valid = req_own;
+    req_back_o.addr  = ring_req_i.addr;
+  end
+
+  // Forward, then snoop
+  always_comb begin
+    snoop_req_o       = ring_req_i;
+    snoop_req_o.valid = act && ring_req_i.valid && !req_own;
+    snoop_req_o.want  = 1'b0;
+    snoop_req_o.mark  = 1'b0;
+  end
+
+  // Local order against the snoop pipeline
+  always_comb begin
+    busy_hit = 1'b0;
+    for (int unsigned s = 0; s < tst_pkg::SnoopStages; s++) begin
+      busy_hit = busy_hit | (busy_i[s].valid && (busy_i[s].addr == req_inject_i.addr));
+    end
+  end
+
+  tst_ring_slot #(
+    .CFG(CFG)
+  ) u_req_slot (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .stop_id_i(stop_id_i),
+    .mark_i   (ring_req_i.mark),
+    .want_i   (ring_req_i.want),
+    .free_i   (req_free),
+    .pending_i(act && req_inject_valid_i),
+    .allowed_i(!busy_hit),
+    .fire_o   (req_fire),
+    .mark_o   (req_mark),
+    .want_o   (req_want),
+    .aligned_o(req_aligned)
+  );
+
+  assign req_inject_ready_o = req_fire;
+
+  always_comb begin
+    if (req_fire) begin
+      req_next        = req_inject_i;
+      req_next.source = stop_id_i;
+    end else begin
+      req_next = ring_req_i;
+    end
+    req_bits_next.valid = req_fire || !req_free;
+    req_bits_next.want  = req_want;
+    req_bits_next.mark  = req_mark;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Token subring
+  // ---------------------------------------------------------------------------
+  logic                 tok_take;
+  // Token messages are never copied; the copy output is constant 0 here
+  // verilator lint_off UNUSEDSIGNAL
+  logic                 tok_copy;
+  // verilator lint_on UNUSEDSIGNAL
+  tst_pkg::mshr_idx_t   tok_idx;
+  logic                 tok_error;
+  tst_pkg::error_kind_e tok_error_kind;
+  logic                 tok_made_return;
+  logic                 tok_return;
+  ring_tok_t            tok_pass;
+  logic                 tok_ret;
+  logic                 tok_free;
+  logic                 tok_fire;
+  logic                 tok_mark;
+  logic                 tok_want;
+  logic                 tok_aligned;
+  ring_tok_t            tok_next;
+  slot_bits_t           tok_bits_next;
+  ring_tok_t            tok_q;
+  slot_bits_t           tok_bits_q;
+
+  tst_ring_take #(
+    .CFG  (CFG),
+    .DATA (1'b0),
+    .msg_t(ring_tok_t)
+  ) u_tok_take (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .stop_id_i    (stop_id_i),
+    .enable_i     (act),
+    .msg_i        (ring_tok_i),
+    .mshr_view_i  (mshr_view_i),
+    .take_o       (tok_take),
+    .copy_o       (tok_copy),
+    .idx_o        (tok_idx),
+    .error_o      (tok_error),
+    .error_kind_o (tok_error_kind),
+    .made_return_o(tok_made_return),
+    .return_o     (tok_return),
+    .pass_o       (tok_pass)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Data subring
+  // ---------------------------------------------------------------------------
+  logic                 data_take;
+  logic                 data_copy;
+  tst_pkg::mshr_idx_t   data_idx;
+  logic                 data_error;
+  tst_pkg::error_kind_e data_error_kind;
+  logic                 data_made_return;
+  logic                 data_return;
+  ring_data_t           data_pass;
+  logic                 data_ret;
+  logic                 data_free;
+  logic                 data_fire;
+  logic                 data_mark;
+  logic                 data_want;
+  logic                 data_aligned;
+  ring_data_t           data_next;
+  slot_bits_t           data_bits_next;
+  ring_data_t           data_q;
+  slot_bits_t           data_bits_q;
+
+  tst_ring_take #(
+    .CFG  (CFG),
+    .DATA (1'b1),
+    .msg_t(ring_data_t)
+  ) u_data_take (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .stop_id_i    (stop_id_i),
+    .enable_i     (act),
+    .msg_i        (ring_data_i),
+    .mshr_view_i  (mshr_view_i),
+    .take_o       (data_take),
+    .copy_o       (data_copy),
+    .idx_o        (data_idx),
+    .error_o      (data_error),
+    .error_kind_o (data_error_kind),
+    .made_return_o(data_made_return),
+    .return_o     (data_return),
+    .pass_o       (data_pass)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Return buffer, one return a cycle, data subring first
+  // ---------------------------------------------------------------------------
+  assign data_ret = data_return && ret_room_i;
+  assign tok_ret  = tok_return && ret_room_i && !data_ret;
+
+  // A data return keeps only its tokens, because the home memory stop is the
+  // only stop that could use the line and it never takes a partial count.
+  always_comb begin
+    ret_o = '0;
+    if (data_ret) begin
+      ret_o.valid         = 1'b1;
+      ret_o.addr          = ring_data_i.addr;
+      ret_o.tokens        = ring_data_i.tokens;
+      ret_o.store_pending = ring_data_i.store_pending;
+      ret_o.fdest         = ring_data_i.fdest;
+      ret_o.dest          = ring_data_i.dest;
+    end else if (tok_ret) begin
+      ret_o      = ring_tok_i;
+      ret_o.want = 1'b0;
+      ret_o.mark = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Takes for the MSHR file
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    take_tok_o               = '0;
+    take_tok_o.valid         = tok_take;
+    take_tok_o.idx           = tok_idx;
+    take_tok_o.tokens        = ring_tok_i.tokens;
+    take_tok_o.store_pending = ring_tok_i.store_pending;
+    take_tok_o.fdest         = ring_tok_i.fdest;
+    take_tok_o.dest          = ring_tok_i.dest;
+  end
+
+  always_comb begin
+    take_data_o               = '0;
+    take_data_o.valid         = data_take || data_copy;
+    take_data_o.idx           = data_idx;
+    take_data_o.copy          = data_copy;
+    take_data_o.has_data      = 1'b1;
+    take_data_o.tokens        = data_copy ? tst_pkg::token_count_t'(1) : ring_data_i.tokens;
+    take_data_o.prio          = ring_data_i.prio && !data_copy;
+    take_data_o.dirty         = ring_data_i.dirty && !data_copy;
+    take_data_o.store_pending = ring_data_i.store_pending;
+    take_data_o.fdest         = ring_data_i.fdest;
+    take_data_o.dest          = ring_data_i.dest;
+    take_data_o.data          = ring_data_i.data;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Errors and events
+  // ---------------------------------------------------------------------------
+  // Malformed messages on both subrings in one cycle are both removed; the
+  // token one is reported, since error_o carries one event a cycle.
+  always_comb begin
+    error_o = '0;
+    if (tok_error) begin
+      error_o.valid = 1'b1;
+      error_o.kind  = tok_error_kind;
+      error_o.addr  = ring_tok_i.addr;
+    end else if (data_error) begin
+      error_o.valid = 1'b1;
+      error_o.kind  = data_error_kind;
+      error_o.addr  = ring_data_i.addr;
+    end
+  end
+
+  always_comb begin
+    events_o     = '0;
+    events_o.ret = tok_ret || data_ret || tok_made_return || data_made_return;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Token and data injection
+  // ---------------------------------------------------------------------------
+  assign tok_free  = !ring_tok_i.valid || tok_take || tok_error || tok_ret;
+  assign data_free = !ring_data_i.valid || data_take || data_error || data_ret;
+
+  tst_ring_slot #(
+    .CFG(CFG)
+  ) u_tok_slot (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .stop_id_i(stop_id_i),
+    .mark_i   (ring_tok_i.mark),
+    .want_i   (ring_tok_i.want),
+    .free_i   (tok_free),
+    .pending_i(act && tok_inject_valid_i),
+    .allowed_i(1'b1),
+    .fire_o   (tok_fire),
+    .mark_o   (tok_mark),
+    .want_o   (tok_want),
+    .aligned_o(tok_aligned)
+  );
+
+  tst_ring_slot #(
+    .CFG(CFG)
+  ) u_data_slot (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .stop_id_i(stop_id_i),
+    .mark_i   (ring_data_i.mark),
+    .want_i   (ring_data_i.want),
+    .free_i   (data_free),
+    .pending_i(act && data_inject_valid_i),
+    .allowed_i(1'b1),
+    .fire_o   (data_fire),
+    .mark_o   (data_mark),
+    .want_o   (data_want),
+    .aligned_o(data_aligned)
+  );
+
+  assign tok_inject_ready_o  = tok_fire;
+  assign data_inject_ready_o = data_fire;
+
+  always_comb begin
+    tok_next = tok_fire ? tok_inject_i : tok_pass;
+    tok_bits_next.valid = tok_fire || !tok_free;
+    tok_bits_next.want = tok_want;
+    tok_bits_next.mark = tok_mark;
+  end
+
+  always_comb begin
+    data_next = data_fire ? data_inject_i : data_pass;
+    data_bits_next.valid = data_fire || !data_free;
+    data_bits_next.want = data_want;
+    data_bits_next.mark = data_mark;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output registers; only the slot bits are reset, the payload follows valid
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_bits_q  <= '0;
+      tok_bits_q  <= '0;
+      data_bits_q <= '0;
+    end else begin
+      req_bits_q  <= req_bits_next;
+      tok_bits_q  <= tok_bits_next;
+      data_bits_q <= data_bits_next;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    req_q  <= req_next;
+    tok_q  <= tok_next;
+    data_q <= data_next;
+  end
+
+  always_comb begin
+    ring_req_o       = req_q;
+    ring_req_o.valid = req_bits_q.valid;
+    ring_req_o.want  = req_bits_q.want;
+    ring_req_o.mark  = req_bits_q.mark;
+  end
+
+  always_comb begin
+    ring_tok_o       = tok_q;
+    ring_tok_o.valid = tok_bits_q.valid;
+    ring_tok_o.want  = tok_bits_q.want;
+    ring_tok_o.mark  = tok_bits_q.mark;
+  end
+
+  always_comb begin
+    ring_data_o       = data_q;
+    ring_data_o.valid = data_bits_q.valid;
+    ring_data_o.want  = data_bits_q.want;
+    ring_data_o.mark  = data_bits_q.mark;
+  end
+
+`ifndef SYNTHESIS
+  // Nothing valid leaves a stop in reset
+  a_quiet_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !(ring_req_o.valid || ring_tok_o.valid
+                                                  || ring_data_o.valid || snoop_req_o.valid
+                                                  || req_back_o.valid || take_tok_o.valid
+                                                  || take_data_o.valid || ret_o.valid
+                                                  || error_o.valid || req_inject_ready_o
+                                                  || tok_inject_ready_o || data_inject_ready_o))
+  else $error("tst_ring_stop: valid output in reset");
+
+  // Injection handshakes
+  a_req_ready_needs_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_inject_ready_o |-> req_inject_valid_i)
+  else $error("tst_ring_stop: request ready without valid");
+
+  a_tok_ready_needs_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tok_inject_ready_o |-> tok_inject_valid_i)
+  else $error("tst_ring_stop: token ready without valid");
+
+  a_data_ready_needs_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    data_inject_ready_o |-> data_inject_valid_i)
+  else $error("tst_ring_stop: data ready without valid");
+
+  a_req_lands :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_inject_ready_o |=> ring_req_o.valid && ring_req_o.addr == $past(
+      req_inject_i.addr
+  ) && ring_req_o.source == stop_id_i)
+  else $error("tst_ring_stop: injected request not in the output register");
+
+  a_tok_lands :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tok_inject_ready_o |=> ring_tok_o.valid && ring_tok_o.addr == $past(
+      tok_inject_i.addr
+  ))
+  else $error("tst_ring_stop: injected token message not in the output register");
+
+  a_data_lands :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    data_inject_ready_o |=> ring_data_o.valid && ring_data_o.addr == $past(
+      data_inject_i.addr
+  ))
+  else $error("tst_ring_stop: injected data message not in the output register");
+
+  // Local order: nothing injected while its line is in the snoop pipeline
+  a_req_not_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_inject_ready_o |-> !busy_hit)
+  else $error("tst_ring_stop: request injected while its line is busy");
+
+  // Injected messages belong to this ring and are well formed
+  a_req_ring :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_inject_valid_i |-> 32'(tst_pkg::line_ring(
+      CFG, req_inject_i.addr
+  )) == RING)
+  else $error("tst_ring_stop: request for a line of the other ring");
+
+  a_tok_ring :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tok_inject_valid_i |-> 32'(tst_pkg::line_ring(
+      CFG, tok_inject_i.addr
+  )) == RING)
+  else $error("tst_ring_stop: token message for a line of the other ring");
+
+  a_data_ring :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    data_inject_valid_i |-> 32'(tst_pkg::line_ring(
+      CFG, data_inject_i.addr
+  )) == RING)
+  else $error("tst_ring_stop: data message for a line of the other ring");
+
+  a_tok_inject_sane :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tok_inject_valid_i |-> tok_inject_i.tokens != '0 && !tok_inject_i.prio
+                           && 32'(tok_inject_i.tokens) <= tst_pkg::TokensPerLine)
+  else $error("tst_ring_stop: malformed token message offered");
+
+  a_data_inject_sane :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    data_inject_valid_i |-> 32'(data_inject_i.tokens) <= tst_pkg::TokensPerLine)
+  else $error("tst_ring_stop: malformed data message offered");
+
+  // Nothing waits on the ring
+  a_req_passes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ring_req_i.valid && !req_own |=> ring_req_o.valid && ring_req_o.addr == $past(
+      ring_req_i.addr
+  ) && ring_req_o.source == $past(
+      ring_req_i.source
+  ))
+  else $error("tst_ring_stop: request lost on the way through");
+
+  a_tok_passes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ring_tok_i.valid && !tok_free |=> ring_tok_o.valid && ring_tok_o.addr == $past(
+      ring_tok_i.addr
+  ))
+  else $error("tst_ring_stop: token message lost on the way through");
+
+  a_data_passes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ring_data_i.valid && !data_free |=> ring_data_o.valid
+                                       && ring_data_o.addr == $past(
+      ring_data_i.addr
+  ))
+  else $error("tst_ring_stop: data message lost on the way through");
+
+  // Receive paths
+  a_ret_has_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ret_o.valid |-> ret_room_i && !ret_o.prio)
+  else $error("tst_ring_stop: return removed without room or with P");
+
+  a_take_outstanding :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    take_data_o.valid |-> mshr_view_i[take_data_o.idx].valid
+                          && mshr_view_i[take_data_o.idx].outstanding
+                          && mshr_view_i[take_data_o.idx].addr == ring_data_i.addr)
+  else $error("tst_ring_stop: data take for an MSHR that is not outstanding");
+
+  a_tok_take_outstanding :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    take_tok_o.valid |-> mshr_view_i[take_tok_o.idx].valid
+                         && mshr_view_i[take_tok_o.idx].outstanding
+                         && mshr_view_i[take_tok_o.idx].addr == ring_tok_i.addr)
+  else $error("tst_ring_stop: token take for an MSHR that is not outstanding");
+
+  a_back_is_own :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_back_o.valid |-> !snoop_req_o.valid && ring_req_i.source == stop_id_i)
+  else $error("tst_ring_stop: own request both snooped and removed");
+
+  // Inactive stop forwards and does nothing else
+  a_inactive_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !active_i |-> !(snoop_req_o.valid || req_back_o.valid || take_tok_o.valid
+                    || take_data_o.valid || ret_o.valid || error_o.valid
+                    || req_inject_ready_o || tok_inject_ready_o || data_inject_ready_o))
+  else $error("tst_ring_stop: inactive stop acted");
+
+  // The three subrings are marked in one cycle, so they stay in step
+  a_subrings_in_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (req_aligned == tok_aligned) && (tok_aligned == data_aligned))
+  else $error("tst_ring_stop: subrings aligned in different cycles");
+`endif
+
+endmodule

@@ -1,0 +1,157 @@
+// Arrival decision for one token or data message at a stop.
+// The message is compared against every outstanding MSHR and against this
+// stop, and the first rule that applies wins: malformed removal, whole take,
+// P-return error, copy, return-buffer removal. A message that reaches its
+// fdest untaken also becomes a return here (dest and fdest set to the home
+// memory stop) and goes on. Everything is combinational from the message and
+// registered state.
+module tst_ring_take #(
+  parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
+  parameter bit DATA = 1'b0,
+  parameter type msg_t = tst_pkg::ring_tok_t
+) (
+  input  logic                                 clk_i,
+  input  logic                                 rst_ni,
+  input  tst_pkg::stop_id_t                    stop_id_i,
+  input  logic                                 enable_i,
+  input  msg_t                                 msg_i,
+  input  tst_pkg::mshr_view_t  [CFG.MSHRS-1:0] mshr_view_i,
+  output logic                                 take_o,
+  output logic                                 copy_o,
+  output tst_pkg::mshr_idx_t                   idx_o,
+  output logic                                 error_o,
+  output tst_pkg::error_kind_e                 error_kind_o,
+  output logic                                 made_return_o,
+  output logic                                 return_o,
+  output msg_t                                 pass_o
+);
+
+  localparam int unsigned Entries = CFG.MSHRS;
+  localparam tst_pkg::token_count_t AllTokens = tst_pkg::token_count_t'(tst_pkg::TokensPerLine);
+  localparam tst_pkg::token_count_t CopyMinimum = tst_pkg::token_count_t'(2);
+
+  logic                             live;
+  logic                             count_bad;
+  logic                             prio_bad;
+  logic                             malformed;
+  logic               [Entries-1:0] hit;
+  logic                             hit_any;
+  logic                             sel_take_all;
+  logic                             sel_take_prio;
+  logic                             sel_take_copy;
+  tst_pkg::mshr_idx_t               sel_idx;
+  tst_pkg::stop_id_t                home;
+  logic                             is_return;
+  logic                             at_fdest;
+  logic                             whole;
+  logic                             prio_return;
+  logic                             copy;
+
+  assign live = enable_i && msg_i.valid;
+
+  // Malformed messages
+  if (DATA) begin : g_data_check
+    assign count_bad = msg_i.tokens > AllTokens;
+    assign prio_bad  = 1'b0;
+  end else begin : g_token_check
+    assign count_bad = (msg_i.tokens == '0) || (msg_i.tokens > AllTokens);
+    assign prio_bad  = msg_i.prio;
+  end
+
+  assign malformed = live && (count_bad || prio_bad);
+
+  // MSHR compare
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      hit[e] = live && mshr_view_i[e].valid && mshr_view_i[e].outstanding
+               && (mshr_view_i[e].addr == msg_i.addr);
+    end
+  end
+
+  // One-hot select of the matching entry
+  always_comb begin
+    sel_take_all  = 1'b0;
+    sel_take_prio = 1'b0;
+    sel_take_copy = 1'b0;
+    sel_idx       = '0;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      sel_take_all  = sel_take_all | (hit[e] & mshr_view_i[e].take_all);
+      sel_take_prio = sel_take_prio | (hit[e] & mshr_view_i[e].take_prio);
+      sel_take_copy = sel_take_copy | (hit[e] & mshr_view_i[e].take_copy);
+      sel_idx       = sel_idx | ({tst_pkg::MshrIdxBits{hit[e]}} & tst_pkg::mshr_idx_t'(e));
+    end
+  end
+
+  assign hit_any = |hit;
+
+  // Route of the message
+  assign home = tst_pkg::line_home(CFG, msg_i.addr);
+  assign is_return = msg_i.dest == home;
+  assign at_fdest = (msg_i.fdest == stop_id_i) && !is_return;
+
+  // Decision, first rule wins
+  assign whole = !malformed && hit_any && (sel_take_all || (DATA && msg_i.prio && sel_take_prio));
+  assign prio_return = live && !malformed && !whole && at_fdest && msg_i.prio;
+
+  // A reader never copies from a return; the protocol model rules it out
+  assign copy = DATA && !malformed && !whole && !prio_return && hit_any && sel_take_copy
+                && !is_return && (msg_i.tokens >= CopyMinimum) && !msg_i.store_pending;
+
+  assign take_o = whole;
+  assign copy_o = copy;
+  assign idx_o = sel_idx;
+  assign error_o = malformed || prio_return;
+  assign made_return_o = live && !malformed && !whole && !prio_return && at_fdest;
+  assign return_o = live && !malformed && !whole && is_return && !msg_i.prio;
+
+  always_comb begin
+    if (malformed) begin
+      error_kind_o = count_bad ? tst_pkg::ERR_TOKEN_COUNT : tst_pkg::ERR_PRIO_ON_TOKEN_RING;
+    end else begin
+      error_kind_o = tst_pkg::ERR_PRIO_RETURN;
+    end
+  end
+
+  // Message as it goes on
+  always_comb begin
+    pass_o = msg_i;
+    if (copy) begin
+      pass_o.tokens = msg_i.tokens - 1'b1;
+    end
+    if (made_return_o) begin
+      pass_o.dest = home;
+      pass_o.fdest = home;
+      pass_o.store_pending = 1'b0;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_one_mshr_per_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(hit))
+  else $error("tst_ring_take: two outstanding MSHRs match line %h", msg_i.addr);
+
+  a_one_outcome :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {take_o, copy_o, error_o, return_o}
+  ))
+  else $error("tst_ring_take: more than one outcome for one message");
+
+  a_take_needs_hit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_o || copy_o |-> hit_any)
+  else $error("tst_ring_take: take without an outstanding MSHR");
+
+  a_prio_never_buffered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) return_o |-> !msg_i.prio)
+  else $error("tst_ring_take: P-carrying return offered to the return buffer");
+
+  a_copy_leaves_token :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) copy_o |-> pass_o.tokens != '0)
+  else $error("tst_ring_take: copy emptied the message");
+
+  a_quiet_when_disabled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !enable_i |-> !(take_o || copy_o || error_o || made_return_o || return_o))
+  else $error("tst_ring_take: decision while disabled");
+`endif
+
+endmodule
