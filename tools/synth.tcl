@@ -1,0 +1,40 @@
+# Synthesis and timing of one top at the slow corner
+# Inputs come from the environment: SYNTH_TOP, SYNTH_FILE_LIST, SYNTH_SDC,
+# SYNTH_OUT, SYNTH_LIBS (standard cells first, macros last), SYNTH_DONT_USE
+# and SYNTH_THREADS.
+
+proc file_list {path} {
+  set files {}
+  set channel [open $path]
+  foreach line [split [read $channel] "\n"] {
+    set line [string trim [lindex [split $line "#"] 0]]
+    if {[string match "//*" $line] || $line eq ""} {
+      continue
+    }
+    lappend files $line
+  }
+  close $channel
+  return $files
+}
+
+set out $::env(SYNTH_OUT)
+file mkdir $out
+
+foreach lib $::env(SYNTH_LIBS) {
+  read_liberty $lib
+}
+set_dont_use $::env(SYNTH_DONT_USE)
+set_thread_count $::env(SYNTH_THREADS)
+
+read_rtl -top $::env(SYNTH_TOP) -ignore_assertions {*}[file_list $::env(SYNTH_FILE_LIST)]
+set_design_rules -same_polarity
+read_sdc $::env(SYNTH_SDC)
+
+synthesize
+
+write_netlist $out/$::env(SYNTH_TOP).v
+report_results > $out/results.txt
+report_worst_slack -digits 1 > $out/worst_slack.txt
+report_cell_usage -flat > $out/cells.txt
+report_checks -path_count 20 > $out/paths.txt
+report_memories > $out/memories.txt
