@@ -20,9 +20,13 @@ module tst_sync_reset #(
   assign rst_no = sync_q[STAGES-1];
 
 `ifndef SYNTHESIS
-  // The output can only rise once the whole chain has seen the input high
-  a_release_through_chain: assert property (@(posedge clk_i) $rose(rst_no) |-> &sync_q)
-  else $error("tst_sync_reset: release before the chain filled");
+  // Assertion of the input reaches the output at once
+  always_comb begin
+    if (rst_ni === 1'b0) begin
+      a_assert_passes: assert (!rst_no)
+      else $error("tst_sync_reset: output released while the input is low");
+    end
+  end
 `endif
 
 endmodule

@@ -1,0 +1,153 @@
+# Thisted-L2C: lint, synthesis checks, tests and mutants
+
+SHELL := bash
+.SHELLFLAGS := -o pipefail -c
+BUILD := build
+JOBS ?= $(shell nproc)
+
+include tools/tools.mk
+include syn/asap7.mk
+
+# Sources
+PKG := rtl/pkg/tst_pkg.sv
+LIB := $(sort $(wildcard rtl/lib/*.sv))
+TOP_FILE := rtl/top/tst_l2c.sv
+TOP_LIST := rtl/tst_l2c.f
+CONFIGS := default one_ring no_exclusive small
+UNITS := ring snoop mshr core evict tag data regs
+
+unit_top.ring := tst_ring_stop
+unit_top.snoop := tst_snoop_engine
+unit_top.mshr := tst_mshr_file
+unit_top.core := tst_core_port
+unit_top.evict := tst_evict
+unit_top.tag := tst_tag_array
+unit_top.data := tst_data_array
+unit_top.regs := tst_l2c_regs
+
+# A unit's own packages go first
+unit_files = $(if $(filter regs,$(1)),$(wildcard rtl/top/tst_l2c_regs.sv), \
+  $(sort $(wildcard rtl/$(1)/*_pkg.sv)) $(filter-out %_pkg.sv,$(sort $(wildcard rtl/$(1)/*.sv))))
+
+# The whole top level once it exists, each unit alone before that or with
+# CHECK_SCOPE=units
+CHECK_SCOPE ?= $(if $(wildcard $(TOP_FILE)),top,units)
+ifeq ($(CHECK_SCOPE),top)
+CHECK_ITEMS := $(addprefix cfg_,$(CONFIGS))
+else
+CHECK_ITEMS := $(addprefix unit_,$(UNITS))
+endif
+
+# Lint: waivers live in lint/verilator.vlt, each with its reason
+VERILATOR_LINT := verilator --lint-only -Wall --quiet-stats lint/verilator.vlt
+SLANG_LINT := slang --quiet -Werror
+
+# Simulation in Verilator, the other simulator comes from tools/tools.mk
+# Unique X values let a test start from a random state with +verilator+rand+reset+2
+VERILATOR_COMPILE := verilator --binary --assert --timing -Wno-fatal -O2 --x-assign unique --x-initial unique \
+  -f {files} --top-module tb -Mdir {out}/obj -j {jobs}
+VERILATOR_RUN := {out}/obj/Vtb {plusargs}
+VERILATOR_ERROR_RE := ^(\[[^]]*\] )?%(Error|Fatal)
+VERILATOR_SIM := verilator "$(VERILATOR_COMPILE)" "$(VERILATOR_RUN)" "$(VERILATOR_ERROR_RE)"
+TEST_SIMS := --sim $(VERILATOR_SIM) --sim $(SIM_NAME) "$(SIM_COMPILE)" "$(SIM_RUN)" "$(SIM_ERROR_RE)"
+
+.PHONY: all lint elab test model synth mutants mutants-draw versions clean FORCE
+
+all: lint elab test
+
+# Each item writes its log and a result word (pass, fail or absent)
+record = echo $(2) > $(BUILD)/$(1).result
+
+$(BUILD)/lint/cfg_%.result: FORCE
+	@mkdir -p $(@D)
+	@if [ ! -f $(TOP_LIST) ]; then \
+	  echo "$(TOP_LIST) is missing" > $(@D)/cfg_$*.log; $(call record,lint/cfg_$*,fail); exit 0; fi; \
+	if $(VERILATOR_LINT) -f $(TOP_LIST) lint/tst_l2c_cfg_$*.sv --top-module tst_l2c_cfg_$* \
+	     > $(@D)/cfg_$*.log 2>&1 && \
+	   $(SLANG_LINT) -f $(TOP_LIST) lint/tst_l2c_cfg_$*.sv --top tst_l2c_cfg_$* \
+	     >> $(@D)/cfg_$*.log 2>&1; \
+	then $(call record,lint/cfg_$*,pass); else $(call record,lint/cfg_$*,fail); fi
+
+$(BUILD)/lint/unit_%.result: FORCE
+	@mkdir -p $(@D)
+	@if [ -z "$(call unit_files,$*)" ]; then $(call record,lint/unit_$*,absent); exit 0; fi; \
+	if $(VERILATOR_LINT) $(PKG) $(LIB) $(call unit_files,$*) --top-module $(unit_top.$*) \
+	     > $(@D)/unit_$*.log 2>&1 && \
+	   $(SLANG_LINT) $(PKG) $(LIB) $(call unit_files,$*) --top $(unit_top.$*) \
+	     >> $(@D)/unit_$*.log 2>&1; \
+	then $(call record,lint/unit_$*,pass); else $(call record,lint/unit_$*,fail); fi
+
+$(BUILD)/elab/cfg_%.result: FORCE
+	@mkdir -p $(@D)
+	@if [ ! -f $(TOP_LIST) ]; then \
+	  echo "$(TOP_LIST) is missing" > $(@D)/cfg_$*.log; $(call record,elab/cfg_$*,fail); exit 0; fi; \
+	if $(call elab_command,tst_l2c_cfg_$*,-f $(TOP_LIST) lint/tst_l2c_cfg_$*.sv) > $(@D)/cfg_$*.log 2>&1 \
+	   && ! grep -qE '$(ELAB_FINDING_RE)' $(@D)/cfg_$*.log; \
+	then $(call record,elab/cfg_$*,pass); else $(call record,elab/cfg_$*,fail); fi
+
+$(BUILD)/elab/unit_%.result: FORCE
+	@mkdir -p $(@D)
+	@if [ -z "$(call unit_files,$*)" ]; then $(call record,elab/unit_$*,absent); exit 0; fi; \
+	if $(call elab_command,$(unit_top.$*),$(PKG) $(LIB) $(call unit_files,$*)) > $(@D)/unit_$*.log 2>&1 \
+	   && ! grep -qE '$(ELAB_FINDING_RE)' $(@D)/unit_$*.log; \
+	then $(call record,elab/unit_$*,pass); else $(call record,elab/unit_$*,fail); fi
+
+# Runs every item, prints one line each, keeps the named results for CI and
+# fails if any item failed
+define check_summary
+	@rm -f $(BUILD)/$(1)/*.result
+	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix $(BUILD)/$(1)/,$(addsuffix .result,$(CHECK_ITEMS)))
+	@mkdir -p $(BUILD)/checks; : > $(BUILD)/checks/$(1).txt; failed=0; \
+	for item in $(CHECK_ITEMS); do \
+	  result=$$(cat $(BUILD)/$(1)/$$item.result 2>/dev/null || echo fail); \
+	  case $$result in \
+	    pass) echo "$(1) $$item: pass";; \
+	    absent) echo "$(1) $$item: not present (no RTL yet)"; continue;; \
+	    *) echo "$(1) $$item: FAIL, see $(BUILD)/$(1)/$$item.log"; failed=1; result=fail;; \
+	  esac; \
+	  echo "$(1):$$item $$result" >> $(BUILD)/checks/$(1).txt; \
+	done; exit $$failed
+endef
+
+lint:
+	$(call check_summary,lint)
+
+elab:
+	$(call check_summary,elab)
+
+test:
+	python3 dv/run_tests.py --jobs $(JOBS) $(TEST_SIMS) $(addprefix --only ,$(TEST_DIRS))
+
+model:
+	$(MAKE) -C model
+
+# Full size by default; SYNTH_TOP and SYNTH_FILES pick another top and file list
+SYNTH_TOP ?= tst_l2c
+SYNTH_FILES ?= $(TOP_LIST)
+
+synth:
+	@mkdir -p $(BUILD)/synth
+	SYNTH_TOP=$(SYNTH_TOP) SYNTH_FILE_LIST=$(SYNTH_FILES) SYNTH_SDC=syn/tst_l2c.sdc SYNTH_OUT=$(BUILD)/synth \
+	SYNTH_LIBS="$(SLOW_CELL_LIBS) $(MACRO_LIBS)" SYNTH_DONT_USE="$(DONT_USE_CELLS)" SYNTH_THREADS=$(JOBS) \
+	  $(SYNTH_TOOL) > $(BUILD)/synth/synth.log 2>&1 || (tail -20 $(BUILD)/synth/synth.log; exit 1)
+	@$(call synth_summary,$(BUILD)/synth/results.txt) | tee $(BUILD)/synth/summary.txt
+
+# Mutants run for the units whose tests passed in the last make test, or for
+# the units named in MUTANT_UNITS. Each mutant builds its own model to run one
+# test, so its C++ is compiled at -O0, which took about half the CPU time of
+# the default for the ring stop testbench.
+MUTANT_COMPILE := $(VERILATOR_COMPILE) -MAKEFLAGS 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0'
+MUTANT_SIM := verilator "$(MUTANT_COMPILE)" "$(VERILATOR_RUN)" "$(VERILATOR_ERROR_RE)"
+
+mutants:
+	python3 dv/mutants/run_mutants.py --jobs $(JOBS) --sim $(MUTANT_SIM) \
+	  $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS),--passing $(BUILD)/test/results.tsv)
+
+mutants-draw:
+	python3 dv/mutants/draw_mutants.py
+
+versions:
+	@verilator --version; slang --version; yosys -V; sby --version; $(TOOL_VERSIONS)
+
+clean:
+	rm -rf $(BUILD)

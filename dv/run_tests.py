@@ -1,0 +1,251 @@
+#!/usr/bin/env python3
+"""Compile every test directory under dv/ once per simulator and run its tests."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import signal
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+PASS_LINE = "TEST PASSED"
+
+
+class Simulator:
+    def __init__(self, name, compile_cmd, run_cmd, error_re):
+        self.name = name
+        self.compile_cmd = compile_cmd
+        self.run_cmd = run_cmd
+        self.error_re = re.compile(error_re, re.MULTILINE)
+
+
+class Test:
+    def __init__(self, directory, name, plusargs):
+        self.directory = directory
+        self.name = name
+        self.plusargs = plusargs
+
+    @property
+    def key(self):
+        return f"{self.directory}:{self.name}"
+
+    @property
+    def seed(self):
+        for arg in self.plusargs:
+            if arg.startswith("+seed="):
+                return arg.split("=", 1)[1]
+        return "1"
+
+
+def discover(only):
+    """Test directories, each with its tests in file order."""
+    found = {}
+    for tests_list in sorted((ROOT / "dv").rglob("tests.list")):
+        directory = tests_list.parent.relative_to(ROOT).as_posix()
+        if only and directory not in only:
+            continue
+        tests = []
+        for line in tests_list.read_text().splitlines():
+            words = line.split("#", 1)[0].split()
+            if words:
+                tests.append(Test(directory, words[0], words[1:]))
+        found[directory] = tests
+    return found
+
+
+def read_known_issues(path):
+    known = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            words = line.split("#", 1)[0].split(None, 1)
+            if words:
+                known[words[0]] = words[1].strip() if len(words) > 1 else ""
+    return known
+
+
+def expand(template, **fields):
+    """Fill a command template; a word that is just a list field becomes its words."""
+    words = []
+    for word in shlex.split(template):
+        value = fields.get(word[1:-1]) if word.startswith("{") and word.endswith("}") else None
+        if isinstance(value, list):
+            words.extend(value)
+        else:
+            words.append(word.format(**fields))
+    return words
+
+
+def run_logged(command, log_path, timeout, cwd=ROOT):
+    """Run in its own process group; return the exit code, or None on a time-out."""
+    with open(log_path, "w") as log:
+        log.write("# " + shlex.join(command) + "\n")
+        log.flush()
+        process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, start_new_session=True)
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            log.write(f"\n# killed after {timeout} s\n")
+            return None
+
+
+def compile_directory(sim, directory, build_root, timeout, jobs):
+    out = build_root / sim.name / directory
+    out.mkdir(parents=True, exist_ok=True)
+    command = expand(sim.compile_cmd, files=f"{directory}/files.f", out=out, jobs=jobs)
+    start = time.monotonic()
+    code = run_logged(command, out / "compile.log", timeout)
+    return code == 0, out, time.monotonic() - start
+
+
+def judge(code, log_text, sim):
+    if code is None:
+        return False, "time-out"
+    if code != 0:
+        return False, f"exit {code}"
+    match = sim.error_re.search(log_text)
+    if match:
+        return False, match.group(0).strip()[:100]
+    if PASS_LINE not in (line.strip() for line in log_text.splitlines()):
+        return False, f"no {PASS_LINE} line"
+    return True, ""
+
+
+def run_test(sim, test, out, timeout):
+    log_path = out / f"{test.name}.log"
+    command = expand(sim.run_cmd, files=f"{test.directory}/files.f", out=out, seed=test.seed,
+                     plusargs=test.plusargs)
+    start = time.monotonic()
+    code = run_logged(command, log_path, timeout)
+    passed, reason = judge(code, log_path.read_text(errors="replace"), sim)
+    return passed, reason, time.monotonic() - start
+
+
+def summarize(results, known, extra):
+    """Print the closing lines and return the number of failures."""
+    passed = failed = 0
+    known_failing = []
+    known_passing = []
+    for name, status in extra:
+        print(f"{'PASS' if status == 'pass' else 'FAIL'}  check {name}")
+        passed += status == "pass"
+        failed += status != "pass"
+    for sim, key, ok in results:
+        if key in known:
+            (known_passing if ok else known_failing).append(f"{sim} {key}")
+        elif ok:
+            passed += 1
+        else:
+            failed += 1
+    for entry in known_passing:
+        print(f"known issue now passes, update dv/known_issues.list: {entry}")
+    print(f"known issues: {len(known_failing)} still failing, {len(known_passing)} passing")
+    print(f"{passed} passed, {failed} failed")
+    return failed
+
+
+def read_results(path):
+    results = []
+    for line in path.read_text().splitlines():
+        sim, key, status = line.split("\t")[:3]
+        results.append((sim, key, status == "pass"))
+    return results
+
+
+def read_checks(paths):
+    checks = []
+    for path in paths:
+        for line in Path(path).read_text().splitlines():
+            words = line.split()
+            if len(words) >= 2:
+                checks.append((words[0], words[1]))
+    return checks
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--sim", nargs=4, action="append", default=[],
+                        metavar=("NAME", "COMPILE", "RUN", "ERROR_RE"),
+                        help="a simulator: name, compile and run command templates, "
+                             "and a regular expression for its error lines")
+    parser.add_argument("--only", action="append", help="a test directory to run")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--timeout", type=int, default=600, help="seconds per test")
+    parser.add_argument("--compile-timeout", type=int, default=1200)
+    parser.add_argument("--build", default=str(ROOT / "build" / "test"))
+    parser.add_argument("--known", default=str(ROOT / "dv" / "known_issues.list"))
+    parser.add_argument("--checks", action="append", default=[],
+                        help="file of named check results (name pass|fail) to count too")
+    parser.add_argument("--summary-only", action="store_true",
+                        help="count the results of the last run and the checks, run nothing")
+    args = parser.parse_args()
+
+    build_root = Path(args.build)
+    results_path = build_root / "results.tsv"
+    known = read_known_issues(Path(args.known))
+    extra = read_checks(args.checks)
+    if args.summary_only:
+        results = read_results(results_path) if results_path.exists() else []
+        if not results:
+            print("no test results found")
+            extra.append(("tests", "fail"))
+        sys.exit(1 if summarize(results, known, extra) else 0)
+
+    sims = [Simulator(*spec) for spec in args.sim]
+    directories = discover(args.only)
+    if not sims or not directories:
+        print("no simulator or no test directory")
+        print("0 passed, 1 failed")
+        sys.exit(1)
+
+    # Builds share the cores, but each keeps at least two compile jobs so that a
+    # single large testbench does not build on one core
+    compiles = [(sim, d) for sim in sims for d in directories]
+    compile_jobs = max(2, args.jobs // len(directories))
+    built = {}
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        futures = {pool.submit(compile_directory, sim, d, build_root, args.compile_timeout,
+                               compile_jobs): (sim, d) for sim, d in compiles}
+        for future in concurrent.futures.as_completed(futures):
+            sim, d = futures[future]
+            ok, out, seconds = future.result()
+            built[(sim.name, d)] = (ok, out)
+            print(f"{'built' if ok else 'BUILD FAILED'}  {sim.name} {d} ({seconds:.0f} s)"
+                  + ("" if ok else f", see {out / 'compile.log'}"), flush=True)
+
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        futures = {}
+        for sim in sims:
+            for d, tests in directories.items():
+                ok, out = built[(sim.name, d)]
+                for test in tests:
+                    if ok:
+                        futures[pool.submit(run_test, sim, test, out, args.timeout)] = (sim, test)
+                    else:
+                        results.append((sim.name, test.key, False))
+                        print(f"FAIL  {sim.name} {test.key}: not built", flush=True)
+        for future in concurrent.futures.as_completed(futures):
+            sim, test = futures[future]
+            passed, reason, seconds = future.result()
+            results.append((sim.name, test.key, passed))
+            tag = "PASS" if passed else ("KNOWN" if test.key in known else "FAIL")
+            detail = "" if passed else f": {reason}"
+            print(f"{tag}  {sim.name} {test.key} ({seconds:.1f} s){detail}", flush=True)
+
+    results.sort()
+    build_root.mkdir(parents=True, exist_ok=True)
+    results_path.write_text("".join(f"{sim}\t{key}\t{'pass' if ok else 'fail'}\n"
+                                    for sim, key, ok in results))
+    sys.exit(1 if summarize(results, known, extra) else 0)
+
+
+if __name__ == "__main__":
+    main()

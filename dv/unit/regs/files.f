@@ -1,0 +1,3 @@
+rtl/pkg/tst_pkg.sv
+rtl/top/tst_l2c_regs.sv
+dv/unit/regs/tb.sv

@@ -1,0 +1,23 @@
+# Timing constraints of tst_l2c: one 333 MHz clock. ASAP7 libraries count in picoseconds.
+
+set clock_period 3000
+set clock_port [get_ports clk_i]
+create_clock -name clk -period $clock_period $clock_port
+set_clock_uncertainty 60 [get_clocks clk]
+set_clock_transition 20 [get_clocks clk]
+
+# Neighbouring stops and the L1 launch from flops on the same clock, so inputs
+# arrive after a third of the cycle at the latest and right after the edge at
+# the earliest. rst_ni gets the delays of a data pin, because its fan-out is
+# only buffered during placement and we do not time it as a reset before then.
+set data_inputs [delete_from_list [all_inputs] $clock_port]
+set_input_delay -clock clk -max [expr {0.33 * $clock_period}] $data_inputs
+set_input_delay -clock clk -min 30 $data_inputs
+
+# Receivers capture in flops and need the last third of the cycle; the
+# negative minimum is their hold time
+set_output_delay -clock clk -max [expr {0.33 * $clock_period}] [all_outputs]
+set_output_delay -clock clk -min -20 [all_outputs]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2.0 [all_outputs]
