@@ -1,0 +1,732 @@
+// Directed and random tests of the MSHR file, included in its environment
+
+// ---------------------------------------------------------------------------
+// Steps
+// ---------------------------------------------------------------------------
+task automatic wait_cond(string what, int l, int which);
+  int i;
+  for (i = 0; i < 3000; i++) begin
+    bit done;
+    unique case (which)
+      0: done = e_valid[l] && e_idx[l] >= 0;
+      1: done = e_valid[l] && e_out[l];
+      2: done = e_valid[l] && e_back[l];
+      3: done = !e_valid[l];
+      default: done = 1'b1;
+    endcase
+    if (done) break;
+    one_cycle();
+  end
+  if (i == 3000) fail($sformatf("line %0d never %s", l, what));
+endtask
+
+task automatic wait_mapped(int l);
+  wait_cond("allocated", l, 0);
+endtask
+
+task automatic wait_out(int l);
+  wait_cond("outstanding", l, 1);
+endtask
+
+task automatic wait_back(int l);
+  wait_cond("saw its request back", l, 2);
+endtask
+
+task automatic wait_gone(int l);
+  wait_cond("freed", l, 3);
+endtask
+
+task automatic do_alloc(int l, core_req_kind_e kind, output core_id_t id);
+  sc_alloc_line = l;
+  sc_alloc_kind = kind;
+  one_cycle();
+  id = core_id_t'(next_core_id);
+  wait_mapped(l);
+endtask
+
+task automatic do_merge(int l, core_req_kind_e kind, output core_id_t id);
+  int merges_before;
+  merges_before = n_merge;
+  id = '0;
+  for (int i = 0; i < 100 && n_merge == merges_before; i++) begin
+    sc_merge_line = l;
+    sc_merge_kind = kind;
+    one_cycle();
+    id = core_id_t'(next_core_id);
+  end
+  if (n_merge == merges_before) fail($sformatf("merge into line %0d never accepted", l));
+endtask
+
+task automatic do_collect(int l);
+  sc_collect_line = l;
+  one_cycle();
+  wait_mapped(l);
+endtask
+
+function automatic mshr_take_t make_take(int l, int tokens, bit prio, bit dirty, bit has_data,
+                                         bit copy, stop_id_t dest, stop_id_t fdest, bit store);
+  mshr_take_t t;
+  t = '0;
+  t.valid = 1'b1;
+  t.idx = mshr_idx_t'(e_idx[l]);
+  t.copy = copy;
+  t.has_data = has_data;
+  t.tokens = token_count_t'(tokens);
+  t.prio = prio;
+  t.dirty = dirty;
+  t.store_pending = store;
+  t.fdest = fdest;
+  t.dest = dest;
+  t.data = has_data ? cur[l] : '0;
+  return t;
+endfunction
+
+task automatic send_tok(int l, int tokens, stop_id_t fdest = stop_id, bit store = 1'b0);
+  sc_tok_line[l_ring[l]] = l;
+  sc_tok[l_ring[l]] = make_take(l, tokens, 1'b0, 1'b0, 1'b0, 1'b0, stop_id, fdest, store);
+  one_cycle();
+endtask
+
+task automatic send_data(int l, int tokens, bit prio, stop_id_t fdest = stop_id, bit store = 1'b0);
+  sc_data_line[l_ring[l]] = l;
+  sc_data[l_ring[l]] =
+      make_take(l, tokens, prio, prio && w_dirty[l], 1'b1, 1'b0, stop_id, fdest, store);
+  one_cycle();
+endtask
+
+task automatic send_copy(int l, stop_id_t fdest);
+  sc_data_line[l_ring[l]] = l;
+  sc_data[l_ring[l]] = make_take(l, 1, 1'b0, 1'b0, 1'b1, 1'b1, fdest, fdest, 1'b0);
+  one_cycle();
+endtask
+
+task automatic send_req(int l, ring_req_kind_e kind, stop_id_t source);
+  sc_req_line[l_ring[l]]   = l;
+  sc_req_kind[l_ring[l]]   = kind;
+  sc_req_source[l_ring[l]] = source;
+  one_cycle();
+endtask
+
+task automatic expect_push(int l, int tokens, bit prio, stop_id_t dest, bit store);
+  exp_push_line.push_back(l);
+  exp_push_tokens.push_back(tokens);
+  exp_push_prio.push_back(int'(prio));
+  exp_push_dest.push_back(dest);
+  exp_push_store.push_back(int'(store));
+endtask
+
+task automatic expect_rsp(int l, core_id_t id, grant_e grant, bit data);
+  exp_rsp_line.push_back(l);
+  exp_rsp_id.push_back(id);
+  exp_rsp_grant.push_back(grant);
+  exp_rsp_data.push_back(int'(data));
+endtask
+
+task automatic expect_tag(int l, int tokens, bit prio);
+  exp_tag_line.push_back(l);
+  exp_tag_tokens.push_back(tokens);
+  exp_tag_prio.push_back(int'(prio));
+endtask
+
+function automatic grant_e read_grant_alone();
+  return CFG.EXCLUSIVE_GRANT ? GRANT_UNIQUE : GRANT_SHARED;
+endfunction
+
+// A stop the line's messages reach after this one, and one further on
+function automatic stop_id_t stop_at(int l, int hops);
+  stop_id_t s;
+  int h;
+  h = hops;
+  do begin
+    s = l_ring[l] == 0 ? stop_id_t'((32'(stop_id) + h) % Stops) :
+          stop_id_t'((32'(stop_id) + Stops - (h % Stops)) % Stops);
+    h++;
+  end while (s == stop_id || s == CFG.MEM_STOP_ID[0] || s == CFG.MEM_STOP_ID[1]);
+  return s;
+endfunction
+
+// A return on its way to the memory stop, taken by an entry that takes everything
+task automatic send_return(int l, int tokens);
+  sc_tok_line[l_ring[l]] = l;
+  sc_tok[l_ring[l]] = make_take(l, tokens, 1'b0, 1'b0, 1'b0, 1'b0, line_home(CFG, l_addr[l]),
+                                line_home(CFG, l_addr[l]), 1'b0);
+  one_cycle();
+endtask
+
+// Leaves line l in the tags with one token and a shared L1 copy
+task automatic make_shared_copy(int l);
+  core_id_t id;
+  do_alloc(l, CORE_READ_SHARED, id);
+  wait_out(l);
+  wait_back(l);
+  expect_rsp(l, id, GRANT_SHARED, 1'b1);
+  expect_tag(l, 1, 1'b0);
+  send_copy(l, stop_at(l, 3));
+  wait_gone(l);
+endtask
+
+// Leaves line l in the tags with P and the given tokens
+task automatic make_prio_holder(int l, int tokens);
+  core_id_t id;
+  do_alloc(l, CORE_READ_SHARED, id);
+  wait_out(l);
+  expect_tag(l, tokens, 1'b1);
+  send_data(l, tokens, 1'b1);
+  wait_gone(l);
+endtask
+
+// ---------------------------------------------------------------------------
+// Reads
+// ---------------------------------------------------------------------------
+task automatic test_gets();
+  core_id_t id;
+  int l;
+  stop_id_t x;
+  quiet();
+
+  // Memory answers with every token and nothing was recorded
+  l = 0;
+  do_alloc(l, CORE_READ_SHARED, id);
+  wait_out(l);
+  expect_rsp(l, id, read_grant_alone(), 1'b1);
+  expect_tag(l, 16, 1'b1);
+  send_data(l, 16, 1'b1);
+  wait_gone(l);
+
+  // A copy and one token, only once the own request is back
+  l = 1;
+  do_alloc(l, CORE_READ_SHARED, id);
+  wait_out(l);
+  if (view[e_idx[l]].take_copy) fail("take_copy before the request came back");
+  wait_back(l);
+  one_cycle();
+  if (!view[e_idx[l]].take_copy) fail("no take_copy after the request came back");
+  expect_rsp(l, id, GRANT_SHARED, 1'b1);
+  expect_tag(l, 1, 1'b0);
+  send_copy(l, stop_at(l, 4));
+  wait_gone(l);
+
+  // P with five tokens, then a reader records: P, the tokens and the line go on
+  l = 2;
+  x = stop_at(l, 5);
+  do_alloc(l, CORE_READ_SHARED, id);
+  wait_out(l);
+  hold_rsp = 1'b1;
+  send_data(l, 5, 1'b1);
+  send_req(l, REQ_GETS, x);
+  run_cycles(3);
+  expect_rsp(l, id, GRANT_SHARED, 1'b1);
+  expect_push(l, 5, 1'b1, x, 1'b0);
+  expect_tag(l, 0, 1'b1);
+  hold_rsp = 1'b0;
+  wait_gone(l);
+
+  // A writer recorded before P arrives is dropped when P is taken
+  l = 3;
+  x = stop_at(l, 2);
+  do_alloc(l, CORE_READ_SHARED, id);
+  wait_out(l);
+  send_req(l, REQ_GETM, x);
+  run_cycles(2);
+  expect_rsp(l, id, read_grant_alone(), 1'b1);
+  expect_tag(l, 16, 1'b1);
+  send_data(l, 16, 1'b1);
+  wait_gone(l);
+
+  // A message that passes in the cycle the request is injected is taken
+  l = 24;
+  hold_inject = 1'b1;
+  do_alloc(l, CORE_READ_SHARED, id);
+  run_cycles(2);
+  hold_inject = 1'b0;
+  expect_rsp(l, id, read_grant_alone(), 1'b1);
+  expect_tag(l, 16, 1'b1);
+  send_data(l, 16, 1'b1);
+  wait_gone(l);
+
+  // The taken message names a writer further on: everything goes to it (rule 4)
+  l = 4;
+  x = stop_at(l, 6);
+  do_alloc(l, CORE_READ_SHARED, id);
+  wait_out(l);
+  expect_rsp(l, id, GRANT_SHARED, 1'b1);
+  expect_push(l, 16, 1'b1, x, 1'b1);
+  expect_tag(l, 0, 1'b1);
+  send_data(l, 16, 1'b1, x, 1'b1);
+  wait_gone(l);
+  run_cycles(20);
+endtask
+
+// ---------------------------------------------------------------------------
+// Writes
+// ---------------------------------------------------------------------------
+task automatic test_getm();
+  core_id_t id;
+  int l;
+  stop_id_t x;
+  quiet();
+
+  // A writer without P lets token messages pass; with P it takes tokens, a return
+  // (whose fields name no requestor) and a data message in one cycle
+  l = 5;
+  do_alloc(l, CORE_READ_UNIQUE, id);
+  wait_out(l);
+  run_cycles(1);
+  if (view[e_idx[l]].take_all || !view[e_idx[l]].take_prio) fail("writer without P takes all");
+  send_data(l, 4, 1'b1);
+  send_return(l, 3);
+  expect_rsp(l, id, GRANT_UNIQUE, 1'b1);
+  expect_tag(l, 16, 1'b1);
+  sc_data_line[l_ring[l]] = l;
+  sc_data[l_ring[l]] = make_take(l, 4, 1'b0, 1'b0, 1'b1, 1'b0, stop_id, stop_id, 1'b0);
+  send_tok(l, 5);
+  wait_gone(l);
+
+  // A writer recorded before P arrives is dropped when P is taken
+  l = 6;
+  x = stop_at(l, 3);
+  do_alloc(l, CORE_READ_UNIQUE, id);
+  wait_out(l);
+  send_req(l, REQ_GETM, x);
+  run_cycles(2);
+  expect_rsp(l, id, GRANT_UNIQUE, 1'b1);
+  expect_tag(l, 16, 1'b1);
+  send_data(l, 16, 1'b1);
+  wait_gone(l);
+
+  // The P message names a reader further on: P and one more token stay
+  l = 7;
+  x = stop_at(l, 4);
+  do_alloc(l, CORE_READ_UNIQUE, id);
+  wait_out(l);
+  expect_rsp(l, id, GRANT_UNIQUE, 1'b1);
+  expect_push(l, 16 - KeptTokens, 1'b0, x, 1'b0);
+  expect_tag(l, KeptTokens, 1'b1);
+  send_data(l, 16, 1'b1, x, 1'b0);
+  wait_gone(l);
+
+  // A writer recorded after completion gets everything once the L1 is invalidated
+  l = 8;
+  x = stop_at(l, 2);
+  do_alloc(l, CORE_READ_UNIQUE, id);
+  wait_out(l);
+  hold_rsp = 1'b1;
+  send_data(l, 16, 1'b1);
+  send_req(l, REQ_GETM, x);
+  run_cycles(3);
+  expect_rsp(l, id, GRANT_UNIQUE, 1'b1);
+  expect_push(l, 16, 1'b1, x, 1'b1);
+  expect_tag(l, 0, 1'b1);
+  hold_rsp = 1'b0;
+  wait_gone(l);
+  run_cycles(20);
+endtask
+
+// ---------------------------------------------------------------------------
+// Upgrades of a line held with fewer than 16 tokens
+// ---------------------------------------------------------------------------
+task automatic test_upgrade();
+  core_id_t id;
+  core_id_t id2;
+  int l;
+  stop_id_t x;
+  quiet();
+
+  // The L1 keeps its copy: one dataless beat
+  l = 9;
+  make_shared_copy(l);
+  do_alloc(l, CORE_UPGRADE, id);
+  wait_out(l);
+  expect_rsp(l, id, GRANT_UNIQUE, 1'b0);
+  expect_tag(l, 16, 1'b1);
+  send_data(l, 5, 1'b1);
+  send_tok(l, 10);
+  wait_gone(l);
+
+  // A writer is recorded: the L1 is invalidated before the cached token moves on,
+  // so the answer carries data
+  l = 10;
+  x = stop_at(l, 6);
+  make_shared_copy(l);
+  do_alloc(l, CORE_UPGRADE, id);
+  wait_out(l);
+  expect_push(l, 1, 1'b0, x, 1'b1);
+  send_req(l, REQ_GETM, x);
+  run_cycles(12);
+  if (l1_present[l]) fail("L1 copy kept while its token left");
+  expect_rsp(l, id, GRANT_UNIQUE, 1'b1);
+  expect_tag(l, 16, 1'b1);
+  send_data(l, 16, 1'b1);
+  wait_gone(l);
+
+  // A snoop takes the cached token before the request leaves (holder note)
+  l = 11;
+  x = stop_at(l, 1);
+  make_shared_copy(l);
+  hold_inject = 1'b1;
+  do_alloc(l, CORE_UPGRADE, id);
+  send_req(l, REQ_GETM, x);
+  run_cycles(4);
+  hold_inject = 1'b0;
+  wait_out(l);
+  expect_rsp(l, id, GRANT_UNIQUE, 1'b1);
+  expect_tag(l, 16, 1'b1);
+  send_data(l, 16, 1'b1);
+  wait_gone(l);
+
+  // An upgrade of a line held with P and a merged write: the write's data is
+  // loaded from the array, since only tokens came from the ring
+  l = 12;
+  make_prio_holder(l, 9);
+  do_alloc(l, CORE_UPGRADE, id);
+  do_merge(l, CORE_READ_UNIQUE, id2);
+  wait_out(l);
+  expect_rsp(l, id, GRANT_UNIQUE, 1'b0);
+  expect_rsp(l, id2, GRANT_UNIQUE, 1'b1);
+  expect_tag(l, 16, 1'b1);
+  send_tok(l, 7);
+  wait_gone(l);
+  if (n_load == 0) fail("no line load");
+  run_cycles(20);
+endtask
+
+// ---------------------------------------------------------------------------
+// Merged requests
+// ---------------------------------------------------------------------------
+task automatic test_merge();
+  core_id_t id;
+  core_id_t id2;
+  core_id_t ids[4];
+  int l;
+  quiet();
+
+  // A read merges into an entry still collecting every token for a store
+  l = 13;
+  do_alloc(l, CORE_READ_UNIQUE, id);
+  wait_out(l);
+  send_data(l, 13, 1'b1);
+  do_merge(l, CORE_READ_SHARED, id2);
+  expect_rsp(l, id, GRANT_UNIQUE, 1'b1);
+  expect_rsp(l, id2, read_grant_alone(), 1'b1);
+  expect_tag(l, 16, 1'b1);
+  send_tok(l, 3);
+  wait_gone(l);
+
+  // A write merges into a read: the read completes with a copy, then the entry
+  // goes on as a GETM for all 16 tokens
+  l = 14;
+  do_alloc(l, CORE_READ_SHARED, id);
+  do_merge(l, CORE_READ_UNIQUE, id2);
+  wait_out(l);
+  wait_back(l);
+  expect_rsp(l, id, GRANT_SHARED, 1'b1);
+  expect_tag(l, 1, 1'b0);
+  expect_rsp(l, id2, GRANT_UNIQUE, 1'b1);
+  expect_tag(l, 16, 1'b1);
+  send_copy(l, stop_at(l, 2));
+  for (int i = 0; i < 200 && !(e_valid[l] && e_kind[l] == K_GETM && e_out[l]); i++) begin
+    one_cycle();
+  end
+  if (!(e_valid[l] && e_kind[l] == K_GETM && e_out[l])) fail("no GETM after the merged write");
+  send_data(l, 1, 1'b1);
+  send_tok(l, 14);
+  wait_gone(l);
+
+  // Merges up to the limit, answered in order
+  l = 15;
+  do_alloc(l, CORE_READ_SHARED, ids[0]);
+  for (int i = 1; i < Merges; i++) begin
+    do_merge(l, CORE_READ_SHARED, ids[i]);
+  end
+  run_cycles(2);
+  if (view[e_idx[l]].mergeable) fail("mergeable past the limit");
+  wait_out(l);
+  for (int i = 0; i < Merges; i++) begin
+    expect_rsp(l, ids[i], read_grant_alone(), 1'b1);
+  end
+  send_data(l, 16, 1'b1);
+  wait_gone(l);
+  run_cycles(20);
+endtask
+
+// ---------------------------------------------------------------------------
+// Victims with P collecting their tokens
+// ---------------------------------------------------------------------------
+task automatic test_collect();
+  int l;
+  stop_id_t x;
+  quiet();
+
+  // Nothing recorded: everything home
+  l = 16;
+  make_prio_holder(l, 10);
+  do_collect(l);
+  wait_out(l);
+  expect_push(l, 16, 1'b1, line_home(CFG, l_addr[l]), 1'b0);
+  send_tok(l, 6);
+  wait_gone(l);
+
+  // A writer recorded: everything to it
+  l = 17;
+  x = stop_at(l, 3);
+  make_prio_holder(l, 10);
+  do_collect(l);
+  wait_out(l);
+  send_req(l, REQ_GETM, x);
+  run_cycles(2);
+  expect_push(l, 16, 1'b1, x, 1'b1);
+  send_tok(l, 6);
+  wait_gone(l);
+
+  // The victim answers a request before the collect leaves: nothing left to collect
+  l = 18;
+  make_prio_holder(l, 10);
+  hold_inject = 1'b1;
+  do_collect(l);
+  send_req(l, REQ_GETS, stop_at(l, 1));
+  run_cycles(4);
+  if (e_valid[l]) fail("collect with nothing to collect kept its entry");
+  hold_inject = 1'b0;
+  run_cycles(20);
+  if (n_abandon != 1) fail("collect not abandoned");
+endtask
+
+// ---------------------------------------------------------------------------
+// Hand-on after completion
+// ---------------------------------------------------------------------------
+task automatic test_handon();
+  core_id_t id;
+  int l;
+  stop_id_t x;
+  quiet();
+
+  // All 16 tokens and a reader: P and one more token stay
+  l = 19;
+  x = stop_at(l, 4);
+  do_alloc(l, CORE_READ_SHARED, id);
+  wait_out(l);
+  hold_rsp = 1'b1;
+  send_data(l, 16, 1'b1);
+  send_req(l, REQ_GETS, x);
+  run_cycles(3);
+  expect_push(l, 16 - KeptTokens, 1'b0, x, 1'b0);
+  expect_tag(l, KeptTokens, 1'b1);
+  hold_rsp = 1'b0;
+  wait_gone(l);
+
+  // A copy and a reader recorded: everything stays
+  l = 20;
+  x = stop_at(l, 2);
+  do_alloc(l, CORE_READ_SHARED, id);
+  wait_out(l);
+  wait_back(l);
+  hold_rsp = 1'b1;
+  send_copy(l, stop_at(l, 5));
+  send_req(l, REQ_GETS, x);
+  run_cycles(3);
+  expect_rsp(l, id, GRANT_SHARED, 1'b1);
+  expect_tag(l, 1, 1'b0);
+  hold_rsp = 1'b0;
+  wait_gone(l);
+
+  // A copy and a writer recorded: the token goes on, the L1 copy goes
+  l = 21;
+  x = stop_at(l, 2);
+  do_alloc(l, CORE_READ_SHARED, id);
+  wait_out(l);
+  wait_back(l);
+  hold_rsp = 1'b1;
+  send_copy(l, stop_at(l, 5));
+  send_req(l, REQ_GETM, x);
+  run_cycles(3);
+  expect_rsp(l, id, GRANT_SHARED, 1'b1);
+  expect_push(l, 1, 1'b0, x, 1'b1);
+  expect_tag(l, 0, 1'b0);
+  hold_rsp = 1'b0;
+  wait_gone(l);
+  if (l1_present[l]) fail("L1 copy kept with no token left");
+
+  // Exclusive grant, then a reader: the L1 is downgraded first
+  l = 22;
+  x = stop_at(l, 3);
+  do_alloc(l, CORE_READ_SHARED, id);
+  wait_out(l);
+  expect_rsp(l, id, read_grant_alone(), 1'b1);
+  send_data(l, 16, 1'b1);
+  run_cycles(1);
+  send_req(l, REQ_GETS, x);
+  expect_push(l, 16 - KeptTokens, 1'b0, x, 1'b0);
+  expect_tag(l, KeptTokens, 1'b1);
+  wait_gone(l);
+  run_cycles(20);
+endtask
+
+// ---------------------------------------------------------------------------
+// Errors
+// ---------------------------------------------------------------------------
+int err_count;
+error_kind_e err_kind;
+line_addr_t err_addr;
+
+task automatic watch_error(int cycles);
+  err_count = 0;
+  for (int i = 0; i < cycles; i++) begin
+    one_cycle();
+    if (error.valid) begin
+      err_count++;
+      err_kind = error.kind;
+      err_addr = error.addr;
+    end
+  end
+endtask
+
+task automatic expect_error(string what, error_kind_e kind, int l);
+  watch_error(3);
+  checks++;
+  if (err_count == 0) begin
+    fail($sformatf("%s: no error event", what));
+  end else if (err_kind != kind || err_addr != l_addr[l]) begin
+    fail($sformatf(
+         "%s: error %0d at %h, expected %0d at %h", what, err_kind, err_addr, kind, l_addr[l]));
+  end
+endtask
+
+task automatic test_errors();
+  core_id_t id;
+  int l;
+  quiet();
+
+  // A take for an entry that is not outstanding
+  l = 23;
+  hold_inject = 1'b1;
+  do_alloc(l, CORE_READ_SHARED, id);
+  expect_errors = 1'b1;
+  send_tok(l, 1);
+  expect_error("take before the request left", ERR_UNEXPECTED_MESSAGE, l);
+  hold_inject   = 1'b0;
+  expect_errors = 1'b0;
+  do_reset(2);
+
+  // More than 16 tokens
+  l = 24;
+  do_alloc(l, CORE_READ_UNIQUE, id);
+  wait_out(l);
+  send_data(l, 10, 1'b1);
+  expect_errors = 1'b1;
+  sc_tok_line[l_ring[l]] = l;
+  sc_tok[l_ring[l]] = make_take(l, 10, 1'b0, 1'b0, 1'b0, 1'b0, stop_id, stop_id, 1'b0);
+  expect_error("merge above 16 tokens", ERR_MERGE_OVERFLOW, l);
+  expect_errors = 1'b0;
+  do_reset(2);
+
+  // A second P
+  l = 25;
+  do_alloc(l, CORE_READ_UNIQUE, id);
+  wait_out(l);
+  send_data(l, 5, 1'b1);
+  expect_errors = 1'b1;
+  sc_data_line[l_ring[l]] = l;
+  sc_data[l_ring[l]] = make_take(l, 5, 1'b1, 1'b0, 1'b1, 1'b0, stop_id, stop_id, 1'b0);
+  expect_error("a second P", ERR_UNEXPECTED_MESSAGE, l);
+  expect_errors = 1'b0;
+  do_reset(2);
+
+  // A copy before the own request came back
+  l = 26;
+  do_alloc(l, CORE_READ_SHARED, id);
+  wait_out(l);
+  expect_errors = 1'b1;
+  sc_data_line[l_ring[l]] = l;
+  sc_data[l_ring[l]] = make_take(l, 1, 1'b0, 1'b0, 1'b1, 1'b1, stop_id, stop_id, 1'b0);
+  expect_error("copy before the request came back", ERR_UNEXPECTED_MESSAGE, l);
+  expect_errors = 1'b0;
+  do_reset(2);
+
+  // And the file works normally afterwards
+  l = 27;
+  do_alloc(l, CORE_READ_SHARED, id);
+  wait_out(l);
+  expect_rsp(l, id, read_grant_alone(), 1'b1);
+  send_data(l, 16, 1'b1);
+  wait_gone(l);
+  run_cycles(20);
+endtask
+
+// ---------------------------------------------------------------------------
+// Every entry busy while takes and requests arrive every cycle
+// ---------------------------------------------------------------------------
+task automatic test_full();
+  core_id_t id;
+  int full_cycles;
+  quiet();
+  p_ready = 80;
+  for (int l = 0; l < Entries; l++) begin
+    do_alloc(l, CORE_READ_UNIQUE, id);
+  end
+  for (int l = 0; l < Entries; l++) begin
+    wait_out(l);
+  end
+  for (int l = 0; l < Entries; l++) begin
+    send_data(l, 1, 1'b1);
+  end
+  full_cycles = 0;
+  for (int i = 0; i < 600; i++) begin
+    for (int r = 0; r < Rings; r++) begin
+      int l;
+      do begin
+        l = int'($urandom % Entries);
+      end while (l_ring[l] != r);
+      sc_req_line[r]   = l;
+      sc_req_kind[r]   = ring_req_kind_e'($urandom % 3);
+      sc_req_source[r] = other_stop();
+      do begin
+        l = int'($urandom % Entries);
+      end while (l_ring[l] != r);
+      // two tokens stay outside, so no entry completes
+      if (view[e_idx[l]].take_all && w_tokens[l] > 2) begin
+        sc_tok_line[r] = l;
+        sc_tok[r] = make_take(l, 1, 1'b0, 1'b0, 1'b0, 1'b0, stop_id, stop_id, 1'b0);
+      end
+    end
+    one_cycle();
+    if (alloc_ready || collect_ready) fail("ready with every entry in use");
+    full_cycles++;
+  end
+  checks += full_cycles;
+  drain();
+  run_cycles(20);
+endtask
+
+// ---------------------------------------------------------------------------
+// Reset in mid-traffic, and work in the first cycle after it
+// ---------------------------------------------------------------------------
+task automatic test_reset();
+  set_random(1);
+  for (int k = 0; k < 4; k++) begin
+    int l;
+    run_cycles(300 + int'($urandom % 1200));
+    do_reset(1 + int'($urandom % 4));
+    l = int'($urandom % NumLines);
+    sc_alloc_line = l;
+    sc_alloc_kind = CORE_READ_SHARED;
+    one_cycle();
+    run_cycles(2);
+    checks++;
+    if (!e_valid[l]) fail("allocation right after reset not taken");
+  end
+  run_cycles(1500);
+  drain();
+  run_cycles(20);
+endtask
+
+task automatic test_random();
+  int level;
+  int length;
+  level = int'($urandom % 3);
+  if (!$value$plusargs("cycles=%d", length)) length = 12000;
+  set_random(level);
+  if (level == 2) p_ready = 40;
+  run_cycles(length);
+  drain();
+  run_cycles(20);
+endtask

@@ -1,0 +1,63 @@
+// Round-robin pick among the MSHR file's entries
+module tst_mshr_arbiter #(
+  parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault
+) (
+  input  logic                         clk_i,
+  input  logic                         rst_ni,
+  input  logic [        CFG.MSHRS-1:0] req_i,
+  input  logic                         advance_i,
+  output logic                         valid_o,
+  output logic [$clog2(CFG.MSHRS)-1:0] idx_o
+);
+
+  import tst_pkg::*;
+
+  localparam int unsigned Entries = CFG.MSHRS;
+  localparam int unsigned IdxBits = $clog2(Entries);
+
+  typedef logic [IdxBits-1:0] entry_idx_t;
+
+  entry_idx_t next_q;
+  logic [Entries-1:0] upper;
+  logic upper_any;
+  entry_idx_t upper_idx;
+  entry_idx_t lower_idx;
+
+  // Requests at or above the pointer go first
+  always_comb begin
+    upper_any = 1'b0;
+    upper_idx = '0;
+    lower_idx = '0;
+    for (int i = Entries - 1; i >= 0; i--) begin
+      upper[i] = req_i[i] && (entry_idx_t'(i) >= next_q);
+      if (upper[i]) begin
+        upper_any = 1'b1;
+        upper_idx = entry_idx_t'(i);
+      end
+      if (req_i[i]) begin
+        lower_idx = entry_idx_t'(i);
+      end
+    end
+  end
+
+  assign valid_o = |req_i;
+  assign idx_o   = upper_any ? upper_idx : lower_idx;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_q <= '0;
+    end else if (advance_i && valid_o) begin
+      next_q <= (32'(idx_o) == Entries - 1) ? '0 : idx_o + 1'b1;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_grant_requested :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> req_i[idx_o])
+  else $error("tst_mshr_arbiter: grant without a request");
+  a_advance_with_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) advance_i |-> valid_o)
+  else $error("tst_mshr_arbiter: advance without a grant");
+`endif
+
+endmodule

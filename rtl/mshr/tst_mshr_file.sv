@@ -1,0 +1,912 @@
+// MSHR file: the entries, their fill buffers and the ports they share. Each
+// entry runs on its own, and the file only routes the stop's and snoop
+// engine's events to it by index and picks, round robin, which entry uses a
+// shared port in a cycle. A hand-on writes the tags and pushes its outbound
+// message in the same cycle, so the two ports are granted together.
+module tst_mshr_file #(
+  parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
+  parameter type ring_req_t = tst_pkg::ring_req_t,
+  parameter type core_rsp_t = tst_pkg::core_rsp_t
+) (
+  input logic clk_i,
+  input logic rst_ni,
+  input tst_pkg::stop_id_t stop_id_i,
+  output tst_pkg::mshr_view_t [CFG.MSHRS-1:0] view_o,
+  // core port
+  input logic alloc_valid_i,
+  input tst_pkg::mshr_alloc_t alloc_i,
+  output logic alloc_ready_o,
+  input logic merge_valid_i,
+  input tst_pkg::mshr_merge_t merge_i,
+  output logic merge_ready_o,
+  output logic rsp_valid_o,
+  output core_rsp_t rsp_o,
+  output tst_pkg::line_addr_t rsp_addr_o,
+  input logic rsp_ready_i,
+  // eviction
+  input logic collect_valid_i,
+  input tst_pkg::mshr_alloc_t collect_i,
+  output logic collect_ready_o,
+  // stops and snoop engines, per ring
+  input tst_pkg::mshr_take_t [tst_pkg::MaxRings-1:0] take_tok_i,
+  input tst_pkg::mshr_take_t [tst_pkg::MaxRings-1:0] take_data_i,
+  input tst_pkg::req_back_t [tst_pkg::MaxRings-1:0] req_back_i,
+  input tst_pkg::mshr_record_t [tst_pkg::MaxRings-1:0] record_i,
+  input tst_pkg::mshr_holder_t [tst_pkg::MaxRings-1:0] holder_i,
+  input tst_pkg::busy_line_t [tst_pkg::MaxRings-1:0][tst_pkg::SnoopStages-1:0] busy_i,
+  output logic [tst_pkg::MaxRings-1:0] req_inject_valid_o,
+  output ring_req_t [tst_pkg::MaxRings-1:0] req_inject_o,
+  input logic [tst_pkg::MaxRings-1:0] req_inject_ready_i,
+  output logic [tst_pkg::MaxRings-1:0] out_valid_o,
+  output tst_pkg::out_desc_t [tst_pkg::MaxRings-1:0] out_o,
+  input logic [tst_pkg::MaxRings-1:0] out_ready_i,
+  // L1 probes through the core port
+  output logic probe_valid_o,
+  output tst_pkg::probe_req_t probe_o,
+  input logic probe_ready_i,
+  input tst_pkg::probe_done_t probe_done_i,
+  // tag array
+  output logic tag_upd_valid_o,
+  output tst_pkg::tag_update_t tag_upd_o,
+  input logic tag_upd_ready_i,
+  // data array
+  output logic fill_valid_o,
+  output tst_pkg::data_fill_t fill_o,
+  input logic fill_ready_i,
+  output logic load_valid_o,
+  output tst_pkg::data_line_ref_t load_o,
+  input logic load_ready_i,
+  input logic load_data_valid_i,
+  input tst_pkg::line_data_t load_data_i,
+  // register block
+  output tst_pkg::error_event_t error_o,
+  output tst_pkg::event_pulses_t events_o
+);
+
+  import tst_pkg::*;
+
+  localparam int unsigned Entries = CFG.MSHRS;
+  localparam int unsigned Rings = MaxRings;
+  localparam int unsigned ForwardOwedBits = 3;
+
+  localparam int unsigned IdxBits = $clog2(Entries);
+
+  typedef logic [Entries-1:0] entry_mask_t;
+  typedef logic [IdxBits-1:0] entry_idx_t;
+
+  // ---------------------------------------------------------------------------
+  // Entries
+  // ---------------------------------------------------------------------------
+  mshr_view_t [Entries-1:0] view;
+  entry_mask_t free;
+  entry_mask_t in_flight;
+  entry_mask_t ring_of;
+  line_addr_t [Entries-1:0] addr_of;
+
+  entry_mask_t alloc_en;
+  entry_mask_t alloc_from_collect;
+  logic alloc_blocked;
+  entry_idx_t alloc_blocker;
+  logic collect_blocked;
+  entry_idx_t collect_blocker;
+  entry_mask_t merge_en;
+
+  entry_mask_t inject_req;
+  entry_mask_t inject_done;
+  entry_mask_t push_req;
+  out_desc_t [Entries-1:0] push_desc;
+  entry_mask_t tag_req;
+  tag_update_t [Entries-1:0] tag_desc;
+  entry_mask_t out_done;
+  entry_mask_t rsp_req;
+  core_id_t [Entries-1:0] rsp_id;
+  grant_e [Entries-1:0] rsp_grant;
+  entry_mask_t rsp_has_data;
+  entry_mask_t rsp_done;
+  grant_e rsp_done_grant;
+  entry_mask_t probe_req;
+  probe_kind_e [Entries-1:0] probe_kind;
+  entry_mask_t probe_locked;
+  entry_mask_t probe_sent;
+  entry_mask_t probe_done;
+  probe_kind_e probe_done_kind;
+  entry_mask_t fill_req;
+  entry_mask_t fill_done;
+  entry_mask_t load_req;
+  entry_mask_t load_sent;
+  entry_mask_t load_done;
+  entry_mask_t err_overflow;
+  entry_mask_t err_unexpected;
+
+  for (genvar i = 0; i < Entries; i++) begin : g_entry
+    mshr_take_t take_tok;
+    mshr_take_t take_data;
+    mshr_record_t record;
+    mshr_holder_t holder;
+    logic ring;
+
+    // Route this ring's events by index
+    assign ring = ring_of[i];
+
+    always_comb begin
+      take_tok = take_tok_i[ring];
+      take_tok.valid = take_tok_i[ring].valid && 32'(take_tok_i[ring].idx) == i;
+      take_data = take_data_i[ring];
+      take_data.valid = take_data_i[ring].valid && 32'(take_data_i[ring].idx) == i;
+      record = record_i[ring];
+      record.valid = record_i[ring].valid && 32'(record_i[ring].idx) == i;
+      holder = holder_i[ring];
+      holder.valid = holder_i[ring].valid && 32'(holder_i[ring].idx) == i;
+    end
+
+    tst_mshr_entry #(
+      .CFG(CFG)
+    ) u_entry (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .stop_id_i        (stop_id_i),
+      .view_o           (view[i]),
+      .free_o           (free[i]),
+      .in_flight_o      (in_flight[i]),
+      .ring_o           (ring_of[i]),
+      .addr_o           (addr_of[i]),
+      .alloc_i          (alloc_en[i]),
+      .alloc_data_i     (alloc_from_collect[i] ? collect_i : alloc_i),
+      .alloc_blocked_i  (alloc_from_collect[i] ? collect_blocked : alloc_blocked),
+      .alloc_blocker_i  (alloc_from_collect[i] ? collect_blocker : alloc_blocker),
+      .in_flight_all_i  (in_flight),
+      .merge_i          (merge_en[i]),
+      .merge_id_i       (merge_i.core_id),
+      .merge_kind_i     (merge_i.core_kind),
+      .take_tok_i       (take_tok),
+      .take_data_i      (take_data),
+      .record_i         (record),
+      .holder_i         (holder),
+      .req_back_i       (req_back_i[ring]),
+      .busy_i           (busy_i[ring]),
+      .inject_req_o     (inject_req[i]),
+      .inject_done_i    (inject_done[i]),
+      .push_req_o       (push_req[i]),
+      .push_o           (push_desc[i]),
+      .tag_req_o        (tag_req[i]),
+      .tag_o            (tag_desc[i]),
+      .out_done_i       (out_done[i]),
+      .rsp_req_o        (rsp_req[i]),
+      .rsp_id_o         (rsp_id[i]),
+      .rsp_grant_o      (rsp_grant[i]),
+      .rsp_has_data_o   (rsp_has_data[i]),
+      .rsp_done_i       (rsp_done[i]),
+      .rsp_done_grant_i (rsp_done_grant),
+      .probe_req_o      (probe_req[i]),
+      .probe_kind_o     (probe_kind[i]),
+      .probe_locked_i   (probe_locked[i]),
+      .probe_sent_i     (probe_sent[i]),
+      .probe_done_i     (probe_done[i]),
+      .probe_done_kind_i(probe_done_kind),
+      .probe_had_copy_i (probe_done_i.had_copy),
+      .probe_dirty_i    (probe_done_i.dirty),
+      .fill_req_o       (fill_req[i]),
+      .fill_done_i      (fill_done[i]),
+      .load_req_o       (load_req[i]),
+      .load_sent_i      (load_sent[i]),
+      .load_data_i      (load_done[i]),
+      .err_overflow_o   (err_overflow[i]),
+      .err_unexpected_o (err_unexpected[i])
+    );
+  end
+
+  assign view_o = view;
+
+  // ---------------------------------------------------------------------------
+  // Allocation: the core port takes the lowest free entry, eviction the highest
+  // ---------------------------------------------------------------------------
+  logic any_free;
+  logic two_free;
+  entry_idx_t low_free;
+  entry_idx_t high_free;
+  logic turn_q;
+  logic active_q;
+  logic alloc_fire;
+  logic collect_fire;
+
+  always_comb begin
+    low_free  = '0;
+    high_free = '0;
+    for (int i = Entries - 1; i >= 0; i--) begin
+      if (free[i]) begin
+        low_free = entry_idx_t'(i);
+      end
+    end
+    for (int i = 0; i < Entries; i++) begin
+      if (free[i]) begin
+        high_free = entry_idx_t'(i);
+      end
+    end
+  end
+
+  assign any_free        = |free;
+  assign two_free        = |(free & (free - 1'b1));
+
+  // With one entry left the two sides take turns; nothing is taken in reset
+  assign alloc_ready_o   = active_q && (two_free || (any_free && !turn_q));
+  assign collect_ready_o = active_q && (two_free || (any_free && turn_q));
+  assign alloc_fire      = alloc_valid_i && alloc_ready_o;
+  assign collect_fire    = collect_valid_i && collect_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_q   <= 1'b0;
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+      if (any_free && !two_free) begin
+        turn_q <= !turn_q;
+      end
+    end
+  end
+
+  // A freed entry whose request is still on the ring holds back a new
+  // request for its line, so that an own request coming back is never
+  // credited to the wrong entry
+  always_comb begin
+    alloc_en           = '0;
+    alloc_from_collect = '0;
+    if (alloc_fire) begin
+      alloc_en[low_free] = 1'b1;
+    end
+    if (collect_fire) begin
+      alloc_en[high_free] = 1'b1;
+      alloc_from_collect[high_free] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    alloc_blocked   = 1'b0;
+    alloc_blocker   = '0;
+    collect_blocked = 1'b0;
+    collect_blocker = '0;
+    for (int i = 0; i < Entries; i++) begin
+      if (in_flight[i] && addr_of[i] == alloc_i.addr) begin
+        alloc_blocked = 1'b1;
+        alloc_blocker = entry_idx_t'(i);
+      end
+      if (in_flight[i] && addr_of[i] == collect_i.addr) begin
+        collect_blocked = 1'b1;
+        collect_blocker = entry_idx_t'(i);
+      end
+    end
+  end
+
+  // Merge into the entry the core port names
+  entry_idx_t merge_idx;
+
+  assign merge_idx = entry_idx_t'(merge_i.idx);
+  assign merge_ready_o = active_q && 32'(merge_i.idx) < Entries && view[merge_idx].mergeable;
+
+  always_comb begin
+    merge_en = '0;
+    if (merge_valid_i && merge_ready_o) begin
+      merge_en[merge_idx] = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Fill buffers, one line per entry in flops, because two data takes and a
+  // line load can land in the same cycle
+  // ---------------------------------------------------------------------------
+  line_data_t buffer_q[Entries];
+  logic load_busy_q;
+  entry_idx_t load_idx_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < Entries; i++) begin
+      if (take_data_i[0].valid && take_data_i[0].has_data && 32'(take_data_i[0].idx) == i) begin
+        buffer_q[i] <= take_data_i[0].data;
+      end else if (take_data_i[1].valid && take_data_i[1].has_data &&
+                   32'(take_data_i[1].idx) == i) begin
+        buffer_q[i] <= take_data_i[1].data;
+      end else if (load_data_valid_i && load_busy_q && 32'(load_idx_q) == i) begin
+        buffer_q[i] <= load_data_i;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Request injection, per ring
+  // ---------------------------------------------------------------------------
+  logic [Rings-1:0] inject_valid;
+  entry_idx_t [Rings-1:0] inject_idx;
+
+  for (genvar r = 0; r < Rings; r++) begin : g_inject
+    entry_mask_t req;
+    logic valid;
+    entry_idx_t idx;
+
+    assign inject_valid[r] = valid;
+    assign inject_idx[r] = idx;
+
+    assign req = inject_req & ((r == 0) ? ~ring_of : ring_of);
+
+    tst_mshr_arbiter #(
+      .CFG(CFG)
+    ) u_arbiter (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (req),
+      .advance_i(valid && req_inject_ready_i[r]),
+      .valid_o  (valid),
+      .idx_o    (idx)
+    );
+
+    assign req_inject_valid_o[r] = valid;
+
+    always_comb begin
+      req_inject_o[r]        = '0;
+      req_inject_o[r].valid  = valid;
+      req_inject_o[r].addr   = addr_of[idx];
+      req_inject_o[r].kind   = view[idx].kind;
+      req_inject_o[r].source = stop_id_i;
+    end
+  end
+
+  always_comb begin
+    inject_done = '0;
+    for (int r = 0; r < Rings; r++) begin
+      if (inject_valid[r] && req_inject_ready_i[r]) begin
+        inject_done[inject_idx[r]] = 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outbound pushes and tag writes. The tag winner goes first on its ring's
+  // push port when it also sends a message, and each side is offered only
+  // while the other can take it, so the pair happens in one cycle.
+  // ---------------------------------------------------------------------------
+  logic tag_valid;
+  entry_idx_t tag_idx;
+  logic tag_push;
+  logic tag_ring;
+  logic tag_fire;
+  logic [Rings-1:0] out_fire;
+  logic [Rings-1:0] handon_here;
+  logic [Rings-1:0] fwd_valid;
+  entry_idx_t [Rings-1:0] fwd_idx;
+  entry_idx_t [Rings-1:0] out_idx;
+
+  tst_mshr_arbiter #(
+    .CFG(CFG)
+  ) u_tag_arbiter (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .req_i    (tag_req),
+    .advance_i(tag_fire),
+    .valid_o  (tag_valid),
+    .idx_o    (tag_idx)
+  );
+
+  assign tag_push = push_req[tag_idx];
+  assign tag_ring = ring_of[tag_idx];
+
+  for (genvar r = 0; r < Rings; r++) begin : g_out
+    entry_mask_t req;
+
+    assign req = push_req & ~tag_req & ((r == 0) ? ~ring_of : ring_of);
+
+    tst_mshr_arbiter #(
+      .CFG(CFG)
+    ) u_arbiter (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (req),
+      .advance_i(out_fire[r] && !handon_here[r]),
+      .valid_o  (fwd_valid[r]),
+      .idx_o    (fwd_idx[r])
+    );
+
+    assign handon_here[r] = tag_valid && tag_push && 32'(tag_ring) == r;
+    assign out_idx[r] = handon_here[r] ? tag_idx : fwd_idx[r];
+    assign out_valid_o[r] = handon_here[r] ? tag_upd_ready_i : fwd_valid[r];
+    assign out_o[r] = push_desc[out_idx[r]];
+    assign out_fire[r] = out_valid_o[r] && out_ready_i[r];
+  end
+
+  assign tag_upd_valid_o = tag_valid && (!tag_push || out_ready_i[tag_ring]);
+  assign tag_upd_o = tag_desc[tag_idx];
+  assign tag_fire = tag_upd_valid_o && tag_upd_ready_i;
+
+  always_comb begin
+    out_done = '0;
+    if (tag_fire) begin
+      out_done[tag_idx] = 1'b1;
+    end
+    for (int r = 0; r < Rings; r++) begin
+      if (out_fire[r] && !handon_here[r]) begin
+        out_done[fwd_idx[r]] = 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // L1 responses, one whole response at a time
+  // ---------------------------------------------------------------------------
+  logic rsp_pick_valid;
+  entry_idx_t rsp_pick;
+  logic rsp_lock_q;
+  entry_idx_t rsp_idx_q;
+  logic rsp_beat_q;
+  core_id_t rsp_id_q;
+  grant_e rsp_grant_q;
+  logic rsp_has_data_q;
+  entry_idx_t rsp_idx;
+  logic rsp_beat;
+  core_id_t rsp_cur_id;
+  grant_e rsp_cur_grant;
+  logic rsp_cur_has_data;
+  logic rsp_last;
+  logic rsp_fire;
+
+  tst_mshr_arbiter #(
+    .CFG(CFG)
+  ) u_rsp_arbiter (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .req_i    (rsp_req),
+    .advance_i(rsp_pick_valid && !rsp_lock_q),
+    .valid_o  (rsp_pick_valid),
+    .idx_o    (rsp_pick)
+  );
+
+  assign rsp_idx          = rsp_lock_q ? rsp_idx_q : rsp_pick;
+  assign rsp_beat         = rsp_lock_q && rsp_beat_q;
+  assign rsp_cur_id       = rsp_lock_q ? rsp_id_q : rsp_id[rsp_pick];
+  assign rsp_cur_grant    = rsp_lock_q ? rsp_grant_q : rsp_grant[rsp_pick];
+  assign rsp_cur_has_data = rsp_lock_q ? rsp_has_data_q : rsp_has_data[rsp_pick];
+  assign rsp_last         = !rsp_cur_has_data || rsp_beat;
+  assign rsp_valid_o      = rsp_lock_q || rsp_pick_valid;
+  assign rsp_fire         = rsp_valid_o && rsp_ready_i;
+  assign rsp_addr_o       = addr_of[rsp_idx];
+
+  always_comb begin
+    rsp_o          = '0;
+    rsp_o.id       = rsp_cur_id;
+    rsp_o.grant    = rsp_cur_grant;
+    rsp_o.has_data = rsp_cur_has_data;
+    rsp_o.last     = rsp_last;
+    if (rsp_cur_has_data) begin
+      rsp_o.data = rsp_beat ? buffer_q[rsp_idx][BeatBits+:BeatBits] :
+          buffer_q[rsp_idx][0+:BeatBits];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_lock_q     <= 1'b0;
+      rsp_idx_q      <= '0;
+      rsp_beat_q     <= 1'b0;
+      rsp_id_q       <= '0;
+      rsp_grant_q    <= GRANT_SHARED;
+      rsp_has_data_q <= 1'b0;
+    end else if (rsp_valid_o && !(rsp_fire && rsp_last)) begin
+      // hold the response until its last beat is taken
+      rsp_lock_q     <= 1'b1;
+      rsp_idx_q      <= rsp_idx;
+      rsp_beat_q     <= rsp_beat || rsp_fire;
+      rsp_id_q       <= rsp_cur_id;
+      rsp_grant_q    <= rsp_cur_grant;
+      rsp_has_data_q <= rsp_cur_has_data;
+    end else begin
+      rsp_lock_q <= 1'b0;
+      rsp_beat_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    rsp_done = '0;
+    if (rsp_fire && rsp_last) begin
+      rsp_done[rsp_idx] = 1'b1;
+    end
+  end
+
+  assign rsp_done_grant = rsp_cur_grant;
+
+  // ---------------------------------------------------------------------------
+  // L1 probes; the core port answers them in order
+  // ---------------------------------------------------------------------------
+  logic probe_pick_valid;
+  entry_idx_t probe_pick;
+  logic probe_lock_q;
+  entry_idx_t probe_idx_q;
+  probe_kind_e probe_kind_q;
+  entry_idx_t probe_idx;
+  probe_kind_e probe_cur_kind;
+  logic probe_fire;
+
+  tst_mshr_arbiter #(
+    .CFG(CFG)
+  ) u_probe_arbiter (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .req_i    (probe_req),
+    .advance_i(probe_pick_valid && !probe_lock_q),
+    .valid_o  (probe_pick_valid),
+    .idx_o    (probe_pick)
+  );
+
+  assign probe_idx      = probe_lock_q ? probe_idx_q : probe_pick;
+  assign probe_cur_kind = probe_lock_q ? probe_kind_q : probe_kind[probe_pick];
+  assign probe_valid_o  = probe_lock_q || probe_pick_valid;
+  assign probe_fire     = probe_valid_o && probe_ready_i;
+  assign probe_o.addr   = addr_of[probe_idx];
+  assign probe_o.way    = view[probe_idx].way;
+  assign probe_o.kind   = probe_cur_kind;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      probe_lock_q <= 1'b0;
+      probe_idx_q  <= '0;
+      probe_kind_q <= PROBE_INVALIDATE;
+    end else begin
+      probe_lock_q <= probe_valid_o && !probe_ready_i;
+      probe_idx_q  <= probe_idx;
+      probe_kind_q <= probe_cur_kind;
+    end
+  end
+
+  always_comb begin
+    probe_locked = '0;
+    probe_sent   = '0;
+    if (probe_lock_q) begin
+      probe_locked[probe_idx_q] = 1'b1;
+    end
+    if (probe_fire) begin
+      probe_sent[probe_idx] = 1'b1;
+    end
+  end
+
+  // Outstanding probes in the order sent; an entry has at most one
+  localparam int unsigned ProbeSlotBits = $clog2(Entries);
+  typedef logic [ProbeSlotBits-1:0] probe_slot_t;
+  typedef logic [ProbeSlotBits:0] probe_count_t;
+
+  entry_idx_t [Entries-1:0] pending_idx_q;
+  probe_kind_e [Entries-1:0] pending_kind_q;
+  probe_slot_t pending_head_q;
+  probe_slot_t pending_tail_q;
+  probe_count_t pending_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_idx_q   <= '0;
+      pending_kind_q  <= '{default: PROBE_INVALIDATE};
+      pending_head_q  <= '0;
+      pending_tail_q  <= '0;
+      pending_count_q <= '0;
+    end else begin
+      if (probe_fire) begin
+        pending_idx_q[pending_tail_q] <= probe_idx;
+        pending_kind_q[pending_tail_q] <= probe_cur_kind;
+        pending_tail_q <= (32'(pending_tail_q) == Entries - 1) ? '0 : pending_tail_q + 1'b1;
+      end
+      if (probe_done_i.valid) begin
+        pending_head_q <= (32'(pending_head_q) == Entries - 1) ? '0 : pending_head_q + 1'b1;
+      end
+      pending_count_q <= pending_count_q + probe_count_t'(probe_fire) -
+          probe_count_t'(probe_done_i.valid);
+    end
+  end
+
+  assign probe_done_kind = pending_kind_q[pending_head_q];
+
+  always_comb begin
+    probe_done = '0;
+    if (probe_done_i.valid) begin
+      probe_done[pending_idx_q[pending_head_q]] = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Fills into the data array
+  // ---------------------------------------------------------------------------
+  logic fill_pick_valid;
+  entry_idx_t fill_pick;
+  logic fill_lock_q;
+  entry_idx_t fill_idx_q;
+  entry_idx_t fill_idx;
+  logic fill_fire;
+
+  tst_mshr_arbiter #(
+    .CFG(CFG)
+  ) u_fill_arbiter (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .req_i    (fill_req),
+    .advance_i(fill_pick_valid && !fill_lock_q),
+    .valid_o  (fill_pick_valid),
+    .idx_o    (fill_pick)
+  );
+
+  assign fill_idx     = fill_lock_q ? fill_idx_q : fill_pick;
+  assign fill_valid_o = fill_lock_q || fill_pick_valid;
+  assign fill_fire    = fill_valid_o && fill_ready_i;
+  assign fill_o.addr  = addr_of[fill_idx];
+  assign fill_o.way   = view[fill_idx].way;
+  assign fill_o.data  = buffer_q[fill_idx];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_lock_q <= 1'b0;
+      fill_idx_q  <= '0;
+    end else begin
+      fill_lock_q <= fill_valid_o && !fill_ready_i;
+      fill_idx_q  <= fill_idx;
+    end
+  end
+
+  always_comb begin
+    fill_done = '0;
+    if (fill_fire) begin
+      fill_done[fill_idx] = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Line loads from the data array, one at a time
+  // ---------------------------------------------------------------------------
+  logic load_pick_valid;
+  entry_idx_t load_pick;
+  logic load_lock_q;
+  entry_idx_t load_lock_idx_q;
+  entry_idx_t load_idx;
+  logic load_fire;
+
+  tst_mshr_arbiter #(
+    .CFG(CFG)
+  ) u_load_arbiter (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .req_i    (load_req),
+    .advance_i(load_pick_valid && !load_lock_q && !load_busy_q),
+    .valid_o  (load_pick_valid),
+    .idx_o    (load_pick)
+  );
+
+  assign load_idx     = load_lock_q ? load_lock_idx_q : load_pick;
+  assign load_valid_o = load_lock_q || (load_pick_valid && !load_busy_q);
+  assign load_fire    = load_valid_o && load_ready_i;
+  assign load_o.addr  = addr_of[load_idx];
+  assign load_o.way   = view[load_idx].way;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_lock_q     <= 1'b0;
+      load_lock_idx_q <= '0;
+      load_busy_q     <= 1'b0;
+      load_idx_q      <= '0;
+    end else begin
+      load_lock_q     <= load_valid_o && !load_ready_i;
+      load_lock_idx_q <= load_idx;
+      if (load_fire) begin
+        load_busy_q <= 1'b1;
+        load_idx_q  <= load_idx;
+      end else if (load_data_valid_i) begin
+        load_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    load_sent = '0;
+    load_done = '0;
+    if (load_fire) begin
+      load_sent[load_idx] = 1'b1;
+    end
+    if (load_data_valid_i && load_busy_q) begin
+      load_done[load_idx_q] = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Errors and events, registered
+  // ---------------------------------------------------------------------------
+  logic stray_take;
+  error_event_t error_d;
+  error_event_t error_q;
+  event_pulses_t events_q;
+  logic [ForwardOwedBits-1:0] forward_owed_q;
+  logic [ForwardOwedBits-1:0] forward_owed_d;
+
+  // A take past the last entry or on the wrong ring reaches no entry's checks
+  always_comb begin
+    stray_take = 1'b0;
+    for (int r = 0; r < Rings; r++) begin
+      if (take_tok_i[r].valid && (32'(take_tok_i[r].idx) >= Entries ||
+                                  32'(ring_of[entry_idx_t'(take_tok_i[r].idx)]) != r)) begin
+        stray_take = 1'b1;
+      end
+      if (take_data_i[r].valid && (32'(take_data_i[r].idx) >= Entries ||
+                                   32'(ring_of[entry_idx_t'(take_data_i[r].idx)]) != r)) begin
+        stray_take = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    error_d = '0;
+    for (int i = Entries - 1; i >= 0; i--) begin
+      if (err_unexpected[i]) begin
+        error_d.valid = 1'b1;
+        error_d.kind  = ERR_UNEXPECTED_MESSAGE;
+        error_d.addr  = addr_of[i];
+      end
+    end
+    if (stray_take && !error_d.valid) begin
+      error_d.valid = 1'b1;
+      error_d.kind  = ERR_UNEXPECTED_MESSAGE;
+    end
+    for (int i = Entries - 1; i >= 0; i--) begin
+      if (err_overflow[i]) begin
+        error_d.valid = 1'b1;
+        error_d.kind  = ERR_MERGE_OVERFLOW;
+        error_d.addr  = addr_of[i];
+      end
+    end
+  end
+
+  // Two rings can push in one cycle; the second forward is counted a cycle later
+  always_comb begin
+    forward_owed_d = forward_owed_q;
+    for (int r = 0; r < Rings; r++) begin
+      if (out_fire[r] && !(&forward_owed_d)) begin
+        forward_owed_d = forward_owed_d + 1'b1;
+      end
+    end
+    if (forward_owed_d != '0) begin
+      forward_owed_d = forward_owed_d - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_q        <= '0;
+      events_q       <= '0;
+      forward_owed_q <= '0;
+    end else begin
+      error_q          <= error_d;
+      events_q         <= '0;
+      events_q.miss    <= alloc_fire;
+      events_q.collect <= collect_fire;
+      events_q.forward <= forward_owed_q != '0 || |out_fire;
+      forward_owed_q   <= forward_owed_d;
+    end
+  end
+
+  assign error_o  = error_q;
+  assign events_o = events_q;
+
+`ifndef SYNTHESIS
+  // Handshakes hold their payload until taken
+  a_rsp_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (rsp_valid_o && !rsp_ready_i) |=> rsp_valid_o && $stable(
+      rsp_o
+  ) && $stable(
+      rsp_addr_o
+  ))
+  else $error("tst_mshr_file: response changed before it was taken");
+  a_probe_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (probe_valid_o && !probe_ready_i) |=> probe_valid_o && $stable(
+      probe_o
+  ))
+  else $error("tst_mshr_file: probe changed before it was taken");
+  a_fill_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (fill_valid_o && !fill_ready_i) |=> fill_valid_o && $stable(
+      fill_o.addr
+  ) && $stable(
+      fill_o.way
+  ))
+  else $error("tst_mshr_file: fill changed before it was taken");
+  a_load_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (load_valid_o && !load_ready_i) |=> load_valid_o && $stable(
+      load_o
+  ))
+  else $error("tst_mshr_file: line load changed before it was taken");
+
+  // Local order: nothing leaves for a line in the snoop pipeline
+  for (genvar r = 0; r < Rings; r++) begin : g_order_checks
+    logic out_busy;
+    logic inject_busy;
+    always_comb begin
+      out_busy    = 1'b0;
+      inject_busy = 1'b0;
+      for (int s = 0; s < SnoopStages; s++) begin
+        out_busy = out_busy || (busy_i[r][s].valid && busy_i[r][s].addr == out_o[r].addr);
+        inject_busy = inject_busy ||
+            (busy_i[r][s].valid && busy_i[r][s].addr == req_inject_o[r].addr);
+      end
+    end
+    a_out_not_busy :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o[r] |-> !out_busy)
+    else $error("tst_mshr_file: push on ring %0d for a busy line", r);
+    a_inject_not_busy :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) req_inject_valid_o[r] |-> !inject_busy)
+    else $error("tst_mshr_file: request on ring %0d for a busy line", r);
+    a_out_on_own_ring :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o[r] |-> 32'(line_ring(
+        CFG, out_o[r].addr
+    )) == r)
+    else $error("tst_mshr_file: push on the wrong ring");
+    a_back_matches :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) req_back_i[r].valid |-> $countones(
+        in_flight & ((r == 0) ? ~ring_of : ring_of) & addr_eq(addr_of, req_back_i[r].addr)
+    ) == 1)
+    else $error("tst_mshr_file: own request back on ring %0d matches no entry", r);
+  end
+
+  // One valid entry per line
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      for (int j = i + 1; j < Entries; j++) begin
+        a_one_entry_per_line :
+        assert (!rst_ni || !(view[i].valid && view[j].valid && addr_of[i] == addr_of[j]))
+        else $error("tst_mshr_file: entries %0d and %0d hold one line", i, j);
+      end
+    end
+  end
+
+  a_probe_fifo :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(pending_count_q) <= Entries && (!probe_done_i.valid || pending_count_q != '0))
+  else $error("tst_mshr_file: probe done with no probe outstanding");
+  a_load_data_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_data_valid_i |-> load_busy_q)
+  else $error("tst_mshr_file: line load data with no load outstanding");
+  a_tag_pairs_push :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tag_fire && tag_push |-> out_fire[tag_ring])
+  else $error("tst_mshr_file: tag write without its push");
+  a_collect_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    collect_fire |-> collect_i.kind == ALLOC_COLLECT)
+  else $error("tst_mshr_file: collect allocation of another kind");
+  a_alloc_distinct :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc_fire && collect_fire |-> low_free != high_free)
+  else $error("tst_mshr_file: allocation and collect share an entry");
+  a_alloc_new_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_fire |-> !(|(valid_mask(
+      view
+  ) & addr_eq(
+      addr_of, alloc_i.addr
+  ))))
+  else $error("tst_mshr_file: allocation for a line that has an entry");
+  a_collect_new_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) collect_fire |-> !(|(valid_mask(
+      view
+  ) & addr_eq(
+      addr_of, collect_i.addr
+  ))))
+  else $error("tst_mshr_file: collect for a line that has an entry");
+
+  // Assertion helpers take every value as an argument, so that they see sampled values
+  function automatic entry_mask_t valid_mask(mshr_view_t [Entries-1:0] views);
+    entry_mask_t mask;
+    for (int i = 0; i < Entries; i++) begin
+      mask[i] = views[i].valid;
+    end
+    return mask;
+  endfunction
+
+  function automatic entry_mask_t addr_eq(line_addr_t [Entries-1:0] addrs, line_addr_t addr);
+    entry_mask_t eq;
+    for (int i = 0; i < Entries; i++) begin
+      eq[i] = addrs[i] == addr;
+    end
+    return eq;
+  endfunction
+`endif
+
+endmodule
