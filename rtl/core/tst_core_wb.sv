@@ -1,0 +1,377 @@
+// L1 writebacks: a two-line buffer, a tag lookup that finds the line's way and
+// its L1-present bit, two beat writes into the data array, and then the tag
+// write that clears the L1 bits and sets dirty. The channel never waits on a
+// request or a miss. A writeback whose L1-present bit is clear, or that was
+// accepted after a probe of its line went out, is dropped.
+module tst_core_wb #(
+  parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
+  parameter type core_wb_t = tst_pkg::core_wb_t,
+  parameter int unsigned WB_ENTRIES = 2,
+  parameter int unsigned PROBE_ENTRIES = 4
+) (
+  input logic clk_i,
+  input logic rst_ni,
+  input logic active_i,
+
+  input  logic     core_wb_valid_i,
+  output logic     core_wb_ready_o,
+  input  core_wb_t core_wb_i,
+
+  input logic probe_shown_valid_i,
+  input tst_pkg::line_addr_t probe_shown_addr_i,
+  input tst_pkg::busy_line_t [PROBE_ENTRIES-1:0] probe_issued_i,
+  input tst_pkg::busy_line_t [PROBE_ENTRIES-1:0] probe_lines_i,
+  input logic [tst_pkg::Probers-1:0] probe_req_valid_i,
+  input tst_pkg::probe_req_t [tst_pkg::Probers-1:0] probe_req_i,
+  input tst_pkg::busy_line_t [tst_pkg::MaxRings-1:0][tst_pkg::SnoopStages-1:0] busy_i,
+  input tst_pkg::victim_view_t [CFG.VICTIMS-1:0] victim_view_i,
+
+  output logic                               lookup_valid_o,
+  output tst_pkg::line_addr_t                lookup_addr_o,
+  input  logic                               lookup_ready_i,
+  input  logic                               result_valid_i,
+  input  tst_pkg::tag_way_t   [CFG.WAYS-1:0] tag_rd_ways_i,
+
+  output logic                      beat_valid_o,
+  output tst_pkg::data_beat_write_t beat_o,
+  input  logic                      beat_ready_i,
+
+  output logic                 upd_valid_o,
+  output tst_pkg::tag_update_t upd_o,
+  input  logic                 upd_ready_i,
+
+  output tst_pkg::busy_line_t [WB_ENTRIES-1:0] lines_o,
+  input  tst_pkg::line_addr_t                  check_addr_i,
+  output logic                                 conflict_o,
+  input  tst_pkg::line_addr_t                  merge_addr_i,
+  output logic                                 merge_match_o,
+  input  logic                                 claim_i,
+
+  output tst_pkg::error_event_t error_o
+);
+
+  import tst_pkg::*;
+
+  localparam int unsigned Ways = CFG.WAYS;
+  localparam int unsigned PtrBits = $clog2(WB_ENTRIES);
+
+  typedef logic [PtrBits:0] wb_ptr_t;
+  typedef logic [PtrBits-1:0] wb_idx_t;
+
+  typedef struct packed {
+    logic valid;
+    line_addr_t addr;
+    logic complete;
+    logic crossed;
+    logic looked;
+    logic keep;
+    way_idx_t way;
+    logic [BeatsPerLine-1:0] written;
+    logic done;
+  } wb_entry_t;
+
+  logic ready_en_q;
+  wb_entry_t [WB_ENTRIES-1:0] entry_q;
+  beat_data_t [WB_ENTRIES-1:0][BeatsPerLine-1:0] data_q;
+  wb_ptr_t head_q;
+  wb_ptr_t tail_q;
+  logic expect_last_q;
+  logic lookup_busy_q;
+  wb_idx_t lookup_idx_q;
+
+  wb_ptr_t count;
+  wb_idx_t fill_idx;
+  logic accept;
+  logic first_blocked;
+  logic crossing;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_en_q <= 1'b0;
+    end else begin
+      ready_en_q <= 1'b1;
+    end
+  end
+
+  logic [WB_ENTRIES-1:0] dropped;
+
+  always_comb begin
+    for (int i = 0; i < WB_ENTRIES; i++) begin
+      dropped[i] = entry_q[i].crossed || (entry_q[i].looked && !entry_q[i].keep);
+    end
+  end
+
+  // Beat intake. A first beat waits while a probe of its line is on the
+  // channel, because the L1 may already have answered it with this data.
+  assign count = tail_q - head_q;
+  assign fill_idx = expect_last_q ? wb_idx_t'(tail_q - 1'b1) : tail_q[PtrBits-1:0];
+  assign first_blocked = probe_shown_valid_i && (probe_shown_addr_i == core_wb_i.addr);
+  assign core_wb_ready_o = ready_en_q && active_i &&
+      (expect_last_q || (32'(count) < WB_ENTRIES && !first_blocked));
+  assign accept = core_wb_valid_i && core_wb_ready_o;
+
+  always_comb begin
+    crossing = 1'b0;
+    for (int i = 0; i < PROBE_ENTRIES; i++) begin
+      crossing |= probe_issued_i[i].valid && (probe_issued_i[i].addr == core_wb_i.addr);
+    end
+  end
+
+  // Lookup of the oldest complete entry
+  logic lookup_found;
+  wb_idx_t lookup_idx;
+
+  always_comb begin
+    lookup_found = 1'b0;
+    lookup_idx   = '0;
+    for (int i = WB_ENTRIES - 1; i >= 0; i--) begin
+      wb_idx_t idx;
+      idx = wb_idx_t'(head_q + wb_ptr_t'(i));
+      if (32'(i) < 32'(count) && entry_q[idx].complete && !entry_q[idx].crossed &&
+          !entry_q[idx].looked) begin
+        lookup_found = 1'b1;
+        lookup_idx   = idx;
+      end
+    end
+  end
+
+  assign lookup_valid_o = lookup_found && !lookup_busy_q;
+  assign lookup_addr_o  = entry_q[lookup_idx].addr;
+
+  logic [Ways-1:0] way_owned;
+  logic result_keep;
+  way_idx_t result_way;
+
+  always_comb begin
+    result_keep = 1'b0;
+    result_way  = '0;
+    for (int w = 0; w < Ways; w++) begin
+      way_owned[w] = tag_rd_ways_i[w].addr == entry_q[lookup_idx_q].addr &&
+          tag_rd_ways_i[w].state.l1_present;
+    end
+    for (int w = Ways - 1; w >= 0; w--) begin
+      if (way_owned[w]) begin
+        result_keep = 1'b1;
+        result_way  = way_idx_t'(w);
+      end
+    end
+  end
+
+  // Beat writes, oldest kept entry first
+  logic beat_found;
+  wb_idx_t beat_idx;
+  logic beat_second;
+
+  always_comb begin
+    beat_found = 1'b0;
+    beat_idx   = '0;
+    for (int i = WB_ENTRIES - 1; i >= 0; i--) begin
+      wb_idx_t idx;
+      idx = wb_idx_t'(head_q + wb_ptr_t'(i));
+      if (32'(i) < 32'(count) && entry_q[idx].looked && entry_q[idx].keep &&
+          !(&entry_q[idx].written)) begin
+        beat_found = 1'b1;
+        beat_idx   = idx;
+      end
+    end
+  end
+
+  assign beat_second  = entry_q[beat_idx].written[0];
+  assign beat_valid_o = beat_found;
+  assign beat_o.addr  = entry_q[beat_idx].addr;
+  assign beat_o.way   = entry_q[beat_idx].way;
+  assign beat_o.beat  = beat_second;
+  assign beat_o.data  = data_q[beat_idx][beat_second];
+
+  // Completion. The L1 bits are cleared only once both beats are in the
+  // array, and not while a snoop, a probe or the evict unit has the line,
+  // because their probe must report this data as dirty. An invalidate probe
+  // that does so takes the writeback over, and no tag write follows: the
+  // way may already hold a new line by then.
+  logic done_found;
+  wb_idx_t done_idx;
+  logic done_blocked;
+  logic upd_shown_q;
+
+  always_comb begin
+    done_found = 1'b0;
+    done_idx   = '0;
+    for (int i = WB_ENTRIES - 1; i >= 0; i--) begin
+      wb_idx_t idx;
+      idx = wb_idx_t'(head_q + wb_ptr_t'(i));
+      if (32'(i) < 32'(count) && entry_q[idx].keep && (&entry_q[idx].written) &&
+          !entry_q[idx].done) begin
+        done_found = 1'b1;
+        done_idx   = idx;
+      end
+    end
+  end
+
+  always_comb begin
+    line_addr_t addr;
+    addr = entry_q[done_idx].addr;
+    done_blocked = 1'b0;
+    for (int r = 0; r < MaxRings; r++) begin
+      for (int s = 0; s < SnoopStages; s++) begin
+        done_blocked |= busy_i[r][s].valid && busy_i[r][s].addr == addr;
+      end
+    end
+    for (int p = 0; p < Probers; p++) begin
+      done_blocked |= probe_req_valid_i[p] && probe_req_i[p].addr == addr;
+    end
+    for (int i = 0; i < PROBE_ENTRIES; i++) begin
+      done_blocked |= probe_lines_i[i].valid && probe_lines_i[i].addr == addr;
+    end
+    for (int v = 0; v < CFG.VICTIMS; v++) begin
+      done_blocked |= victim_view_i[v].valid && victim_view_i[v].addr == addr;
+    end
+  end
+
+  // Once shown, the write stays until the tag array takes it
+  assign upd_valid_o = upd_shown_q || (done_found && !done_blocked);
+
+  always_comb begin
+    upd_o = '0;
+    upd_o.addr = entry_q[done_idx].addr;
+    upd_o.way = entry_q[done_idx].way;
+    upd_o.mask.l1_present = 1'b1;
+    upd_o.mask.l1_unique = 1'b1;
+    upd_o.mask.dirty = 1'b1;
+    upd_o.state.dirty = 1'b1;
+  end
+
+  // Entry state
+  logic pop;
+
+  assign pop = (count != 0) && entry_q[head_q[PtrBits-1:0]].complete &&
+      (dropped[head_q[PtrBits-1:0]] || entry_q[head_q[PtrBits-1:0]].done);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_q <= '0;
+      head_q <= '0;
+      tail_q <= '0;
+      expect_last_q <= 1'b0;
+      lookup_busy_q <= 1'b0;
+      lookup_idx_q <= '0;
+      upd_shown_q <= 1'b0;
+      error_o <= '0;
+    end else begin
+      error_o <= '0;
+
+      if (pop) begin
+        entry_q[head_q[PtrBits-1:0]].valid <= 1'b0;
+        head_q <= head_q + 1'b1;
+      end
+
+      if (accept) begin
+        if (!expect_last_q) begin
+          if (core_wb_i.last) begin
+            error_o <= '{valid: 1'b1, kind: ERR_L1_PROTOCOL, addr: core_wb_i.addr};
+          end else begin
+            entry_q[fill_idx] <= '0;
+            entry_q[fill_idx].valid <= 1'b1;
+            entry_q[fill_idx].addr <= core_wb_i.addr;
+            entry_q[fill_idx].crossed <= crossing;
+            tail_q <= tail_q + 1'b1;
+            expect_last_q <= 1'b1;
+          end
+        end else begin
+          expect_last_q <= 1'b0;
+          if (core_wb_i.last && core_wb_i.addr == entry_q[fill_idx].addr) begin
+            entry_q[fill_idx].complete <= 1'b1;
+          end else begin
+            error_o <= '{valid: 1'b1, kind: ERR_L1_PROTOCOL, addr: core_wb_i.addr};
+            entry_q[fill_idx].valid <= 1'b0;
+            tail_q <= tail_q - 1'b1;
+          end
+        end
+      end
+
+      if (lookup_valid_o && lookup_ready_i) begin
+        lookup_busy_q <= 1'b1;
+        lookup_idx_q  <= lookup_idx;
+      end
+      if (result_valid_i) begin
+        lookup_busy_q <= 1'b0;
+        entry_q[lookup_idx_q].looked <= 1'b1;
+        entry_q[lookup_idx_q].keep <= result_keep;
+        entry_q[lookup_idx_q].way <= result_way;
+      end
+
+      if (beat_valid_o && beat_ready_i) begin
+        entry_q[beat_idx].written[beat_second] <= 1'b1;
+      end
+
+      upd_shown_q <= upd_valid_o && !upd_ready_i;
+      if (upd_valid_o && upd_ready_i) begin
+        entry_q[done_idx].done <= 1'b1;
+      end
+
+      // A claimed writeback needs no tag write, unless it is already shown
+      for (int i = 0; i < WB_ENTRIES; i++) begin
+        if (claim_i && entry_q[i].valid && entry_q[i].keep && (&entry_q[i].written) &&
+            entry_q[i].addr == merge_addr_i && !(upd_shown_q && done_idx == wb_idx_t'(i))) begin
+          entry_q[i].done <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      data_q[fill_idx][expect_last_q] <= core_wb_i.data;
+    end
+  end
+
+  // Views for the request pipeline and the probe service
+  always_comb begin
+    for (int i = 0; i < WB_ENTRIES; i++) begin
+      lines_o[i].valid = entry_q[i].valid;
+      lines_o[i].addr  = entry_q[i].addr;
+    end
+  end
+
+  always_comb begin
+    conflict_o = accept && (core_wb_i.addr == check_addr_i);
+    merge_match_o = 1'b0;
+    for (int i = 0; i < WB_ENTRIES; i++) begin
+      conflict_o |= entry_q[i].valid && !dropped[i] &&
+          !(&entry_q[i].written) && entry_q[i].addr == check_addr_i;
+      merge_match_o |= entry_q[i].valid && entry_q[i].keep && (&entry_q[i].written) &&
+          !entry_q[i].done && entry_q[i].addr == merge_addr_i;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_not_ready_inactive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !active_i |-> !core_wb_ready_o)
+  else $error("core_wb_ready_o high during the tag walk");
+  a_count_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count) <= WB_ENTRIES)
+  else $error("writeback buffer overflow");
+  a_one_lookup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) result_valid_i |-> lookup_busy_q)
+  else $error("writeback lookup result without a lookup");
+  a_one_owner_way :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) result_valid_i |-> $onehot0(way_owned))
+  else $error("two ways hold the L1's copy of one line");
+  a_beat_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (beat_valid_o && !beat_ready_i) |=> (beat_valid_o && $stable(
+      beat_o
+  )))
+  else $error("writeback beat changed before it was accepted");
+  a_update_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (upd_valid_o && !upd_ready_i) |=> (upd_valid_o && $stable(
+      upd_o
+  )))
+  else $error("writeback tag write changed before it was taken");
+  a_update_after_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      upd_valid_o |-> (&entry_q[done_idx].written))
+  else $error("L1 bits cleared before the writeback data is in the array");
+`endif
+
+endmodule
