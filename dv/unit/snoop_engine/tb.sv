@@ -1,0 +1,217 @@
+// Unit testbench of the snoop engine: one harness per ring, same test on both
+module tb;
+
+  import tst_pkg::*;
+
+  localparam tst_cfg_t Cfg = TstCfgSmall;
+  localparam int Rings = 2;
+
+  logic              clk;
+  logic              rst_n;
+  logic              stop;
+  int                test;
+  int                seed;
+  int                cycles;
+  int                resets;
+  int                cycle;
+  string             name;
+  int                shortfall;
+
+  logic  [Rings-1:0] drained;
+  int                errors       [Rings];
+  int                messages     [Rings];
+  int                latency      [Rings];
+  int                latency_probe[Rings];
+
+  for (genvar r = 0; r < Rings; r++) begin : g_ring
+    snoop_harness #(
+      .CFG (Cfg),
+      .RING(r)
+    ) u_harness (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .test_i             (test),
+      .stop_i             (stop),
+      .drained_o          (drained[r]),
+      .errors_o           (errors[r]),
+      .messages_o         (messages[r]),
+      .latency_max_o      (latency[r]),
+      .latency_probe_max_o(latency_probe[r])
+    );
+  end
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  function automatic int total_errors();
+    int n;
+    n = 0;
+    for (int r = 0; r < Rings; r++) n += errors[r];
+    return n;
+  endfunction
+
+  initial begin
+    shortfall = 0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", name)) name = "random";
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
+    if (!$value$plusargs("resets=%d", resets)) resets = 0;
+    case (name)
+      "basic":        test = 0;
+      "back_to_back": test = 1;
+      "probe_bypass": test = 2;
+      "latency":      test = 3;
+      "pressure":     test = 4;
+      "returns":      test = 5;
+      "hand_on":      test = 6;
+      "random":       test = 7;
+      default: begin
+        $error("unknown test %s", name);
+        $fatal(1);
+      end
+    endcase
+    // A falling edge before the first clock, whatever the start state
+    stop  = 1'b0;
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Traffic, with resets in the middle of it
+    for (int k = 0; k < resets; k++) begin
+      repeat (cycles / (resets + 1) + (seed * 37 + k * 11) % 97) @(posedge clk);
+      rst_n <= 1'b0;
+      repeat (1 + (seed + k) % 3) @(posedge clk);
+      rst_n <= 1'b1;
+    end
+    repeat (cycles) @(posedge clk);
+
+    // Drain and check
+    stop <= 1'b1;
+    repeat (4) @(posedge clk);
+    while (drained != '1) @(posedge clk);
+    repeat (2) @(posedge clk);
+
+    report(0, g_ring[0].u_harness.n_record, g_ring[0].u_harness.n_holder,
+           g_ring[0].u_harness.n_claim, g_ring[0].u_harness.n_absorb,
+           g_ring[0].u_harness.n_reinject, g_ring[0].u_harness.n_ret_take,
+           g_ring[0].u_harness.n_merge_prio, g_ring[0].u_harness.n_merge_hand_on,
+           g_ring[0].u_harness.n_turn, g_ring[0].u_harness.n_probe, g_ring[0].u_harness.n_unit_push,
+           g_ring[0].u_harness.n_free, g_ring[0].u_harness.n_same_line, g_ring[0].u_harness.n_own,
+           g_ring[0].u_harness.n_first_access, g_ring[0].u_harness.max_pending);
+    report(1, g_ring[1].u_harness.n_record, g_ring[1].u_harness.n_holder,
+           g_ring[1].u_harness.n_claim, g_ring[1].u_harness.n_absorb,
+           g_ring[1].u_harness.n_reinject, g_ring[1].u_harness.n_ret_take,
+           g_ring[1].u_harness.n_merge_prio, g_ring[1].u_harness.n_merge_hand_on,
+           g_ring[1].u_harness.n_turn, g_ring[1].u_harness.n_probe, g_ring[1].u_harness.n_unit_push,
+           g_ring[1].u_harness.n_free, g_ring[1].u_harness.n_same_line, g_ring[1].u_harness.n_own,
+           g_ring[1].u_harness.n_first_access, g_ring[1].u_harness.max_pending);
+
+    g_ring[0].u_harness.print_latency();
+    g_ring[1].u_harness.print_latency();
+
+    for (int r = 0; r < Rings; r++) begin
+      $display(
+        "ring %0d: %0d messages checked, request to injection max %0d cycles, probe answer to injection max %0d cycles",
+        r, messages[r], latency[r], latency_probe[r]);
+      if (messages[r] == 0) begin
+        $error("ring %0d: no message was checked", r);
+      end
+      if ((test == 3 || test == 2) && latency[r] > 6) begin
+        $error("ring %0d: snoop answer took %0d cycles, target is 6", r, latency[r]);
+      end
+      if (latency_probe[r] > 6) begin
+        $error("ring %0d: answer injected %0d cycles after its probe answer, target is 6", r,
+               latency_probe[r]);
+      end
+    end
+    if (shortfall != 0 || total_errors() != 0 || (test == 3 && (latency[0] > 6 || latency[1] > 6)) ||
+        latency_probe[0] > 6 || latency_probe[1] > 6 || messages[0] == 0 || messages[1] == 0) begin
+      $fatal(1, "TEST FAILED: %0d errors", total_errors());
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  // What a test must have exercised to count
+
+  task automatic need(int ring, string what, int got, int least);
+    if (got < least) begin
+      $error("ring %0d: %s happened %0d times, the test needs %0d", ring, what, got, least);
+      shortfall++;
+    end
+  endtask
+
+  task automatic cover_line(int ring, string name, int count);
+    if (count != 0) $display("cover ring %0d %s %0d", ring, name, count);
+  endtask
+
+  task automatic report(int ring, int n_record, int n_holder, int n_claim, int n_absorb,
+                        int n_reinject, int n_ret_take, int n_merge_prio, int n_merge_hand_on,
+                        int n_turn, int n_probe, int n_unit_push, int n_free, int n_same_line,
+                        int n_own, int n_first_access, int max_pending);
+    // One line per cover point, as the other tests print them
+    cover_line(ring, "record", n_record);
+    cover_line(ring, "holder note", n_holder);
+    cover_line(ring, "victim claim", n_claim);
+    cover_line(ring, "return absorbed", n_absorb);
+    cover_line(ring, "return re-injected", n_reinject);
+    cover_line(ring, "return taken by a writer", n_ret_take);
+    cover_line(ring, "P message extended", n_merge_prio);
+    cover_line(ring, "hand-on extended", n_merge_hand_on);
+    cover_line(ring, "queued message turned round", n_turn);
+    cover_line(ring, "probe", n_probe);
+    cover_line(ring, "unit push", n_unit_push);
+    cover_line(ring, "way freed", n_free);
+    cover_line(ring, "same line back to back", n_same_line);
+    cover_line(ring, "own request ignored", n_own);
+    cover_line(ring, "request in the first cycle after reset", n_first_access);
+    $display("ring %0d: deepest outbound queue %0d", ring, max_pending);
+    case (test)
+      0: begin
+        need(ring, "probes", n_probe, 10);
+        need(ring, "way frees", n_free, 10);
+      end
+      1: need(ring, "back-to-back requests to one line", n_same_line, 500);
+      2: need(ring, "probes", n_probe, 20);
+      3: need(ring, "probes", n_probe, 20);
+      4: need(ring, "queue depth", max_pending, 40);
+      5: begin
+        need(ring, "absorbed returns", n_absorb, 20);
+        need(ring, "re-injected returns", n_reinject, 20);
+        need(ring, "returns taken by a GETM", n_ret_take, 20);
+        need(ring, "queued returns turned round", n_turn, 5);
+      end
+      6: need(ring, "hand-on extensions", n_merge_hand_on, 5);
+      default: begin
+        need(ring, "records", n_record, 5);
+        need(ring, "holder notes", n_holder, 5);
+        need(ring, "victim claims", n_claim, 5);
+        need(ring, "P-message merges", n_merge_prio, 2);
+        need(ring, "queued messages turned round", n_turn, 2);
+        need(ring, "unit pushes", n_unit_push, 10);
+        need(ring, "own requests", n_own, 5);
+      end
+    endcase
+    if (resets != 0) need(ring, "requests in the first cycle after reset", n_first_access, resets);
+  endtask
+
+  // Watchdog
+  initial begin
+    cycle = 0;
+    forever begin
+      @(posedge clk);
+      cycle++;
+      if (cycle > 3 * cycles + 20000) begin
+        $error("watchdog: test did not finish");
+        $fatal(1, "TEST FAILED: watchdog");
+      end
+      if (total_errors() > 20) begin
+        $fatal(1, "TEST FAILED: too many errors");
+      end
+    end
+  end
+
+endmodule

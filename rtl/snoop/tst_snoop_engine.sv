@@ -1,0 +1,290 @@
+// Snoop engine of one ring. A pipeline that never stalls looks every passing
+// request up in the snoop tag copy, the MSHR and victim views and the return
+// buffer, and decides what this agent answers. Every token and data message the
+// agent sends on the ring leaves through the engine's outbound queue, in the
+// order it was decided for its line, with the line read just before injection.
+module tst_snoop_engine #(
+  parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
+  parameter int unsigned RING = 0,
+  parameter type ring_req_t = tst_pkg::ring_req_t,
+  parameter type ring_tok_t = tst_pkg::ring_tok_t,
+  parameter type ring_data_t = tst_pkg::ring_data_t
+) (
+  input  logic                                                 clk_i,
+  input  logic                                                 rst_ni,
+  input  tst_pkg::stop_id_t                                    stop_id_i,
+  input  logic                                                 active_i,
+  // ring stop
+  input  ring_req_t                                            snoop_req_i,
+  output tst_pkg::busy_line_t       [tst_pkg::SnoopStages-1:0] busy_o,
+  input  ring_tok_t                                            ret_i,
+  output logic                                                 ret_room_o,
+  output logic                                                 tok_inject_valid_o,
+  output ring_tok_t                                            tok_inject_o,
+  input  logic                                                 tok_inject_ready_i,
+  output logic                                                 data_inject_valid_o,
+  output ring_data_t                                           data_inject_o,
+  input  logic                                                 data_inject_ready_i,
+  // tag array, snoop copy
+  output tst_pkg::busy_line_t                                  tag_rd_o,
+  input  tst_pkg::tag_way_t         [            CFG.WAYS-1:0] tag_rd_ways_i,
+  output tst_pkg::snoop_tag_write_t                            tag_wr_o,
+  // data array
+  output tst_pkg::data_snoop_read_t                            data_rd_o,
+  input  tst_pkg::line_data_t                                  data_rd_i,
+  // MSHR file
+  input  tst_pkg::mshr_view_t       [           CFG.MSHRS-1:0] mshr_view_i,
+  output tst_pkg::mshr_record_t                                mshr_record_o,
+  output tst_pkg::mshr_holder_t                                mshr_holder_o,
+  input  logic                                                 mshr_out_valid_i,
+  input  tst_pkg::out_desc_t                                   mshr_out_i,
+  output logic                                                 mshr_out_ready_o,
+  // eviction
+  input  tst_pkg::victim_view_t     [         CFG.VICTIMS-1:0] victim_view_i,
+  output tst_pkg::victim_event_t                               victim_claim_o,
+  output tst_pkg::victim_event_t                               victim_release_o,
+  input  logic                                                 evict_out_valid_i,
+  input  tst_pkg::out_desc_t                                   evict_out_i,
+  output logic                                                 evict_out_ready_o,
+  // L1 probes through the core port
+  output logic                                                 probe_valid_o,
+  output tst_pkg::probe_req_t                                  probe_o,
+  input  logic                                                 probe_ready_i,
+  input  tst_pkg::probe_done_t                                 probe_done_i,
+  // register block
+  output tst_pkg::error_event_t                                error_o,
+  output tst_pkg::event_pulses_t                               events_o
+);
+
+  import tst_pkg::*;
+  import tst_snoop_pkg::*;
+
+  localparam int unsigned Returns = CFG.RETURN_ENTRIES;
+
+  // Return buffer
+  return_entry_t [   Returns-1:0] ret_entries;
+  logic                           ret_head_valid;
+  logic          [RetIdxBits-1:0] ret_head_idx;
+  logic                           ret_lookup_valid;
+  logic          [RetIdxBits-1:0] ret_lookup_idx;
+  logic          [   Returns-1:0] ret_take;
+  logic                           ret_queue_valid;
+  logic          [RetIdxBits-1:0] ret_queue_idx;
+  logic                           ret_left_valid;
+  logic          [RetIdxBits-1:0] ret_left_idx;
+
+  tst_snoop_retbuf #(
+    .CFG           (CFG),
+    .ring_tok_t    (ring_tok_t),
+    .return_entry_t(return_entry_t)
+  ) u_retbuf (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .active_i      (active_i),
+    .ret_i         (ret_i),
+    .ret_room_o    (ret_room_o),
+    .entries_o     (ret_entries),
+    .head_valid_o  (ret_head_valid),
+    .head_idx_o    (ret_head_idx),
+    .lookup_valid_i(ret_lookup_valid),
+    .lookup_idx_i  (ret_lookup_idx),
+    .queue_valid_i (ret_queue_valid),
+    .queue_idx_i   (ret_queue_idx),
+    .take_i        (ret_take),
+    .left_valid_i  (ret_left_valid),
+    .left_idx_i    (ret_left_idx)
+  );
+
+  // Open messages
+  logic                          push_valid;
+  snoop_desc_t                   push;
+  open_merge_t                   open_merge;
+  logic        [OpenEntries-1:0] open_release;
+  open_entry_t [OpenEntries-1:0] open_entries;
+  logic                          open_free_valid;
+  open_idx_t                     open_free_idx;
+  logic        [  OpenIdxBits:0] open_free_count;
+
+  tst_snoop_open #(
+    .CFG         (CFG),
+    .RING        (RING),
+    .desc_t      (snoop_desc_t),
+    .open_entry_t(open_entry_t),
+    .open_merge_t(open_merge_t)
+  ) u_open (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .stop_id_i   (stop_id_i),
+    .push_valid_i(push_valid),
+    .push_i      (push),
+    .merge_i     (open_merge),
+    .free_i      (open_release),
+    .entries_o   (open_entries),
+    .free_valid_o(open_free_valid),
+    .free_idx_o  (open_free_idx),
+    .free_count_o(open_free_count)
+  );
+
+  // Pipeline
+  snoop_tag_write_t pipe_tag_wr;
+  logic             pipe_push_valid;
+  snoop_desc_t      pipe_push;
+  logic             pipe_answer;
+  victim_event_t    victim_pushed;
+
+  tst_snoop_pipe #(
+    .CFG           (CFG),
+    .RING          (RING),
+    .ring_req_t    (ring_req_t),
+    .desc_t        (snoop_desc_t),
+    .open_entry_t  (open_entry_t),
+    .open_merge_t  (open_merge_t),
+    .return_entry_t(return_entry_t)
+  ) u_pipe (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .stop_id_i         (stop_id_i),
+    .active_i          (active_i),
+    .snoop_req_i       (snoop_req_i),
+    .busy_o            (busy_o),
+    .tag_rd_o          (tag_rd_o),
+    .tag_rd_ways_i     (tag_rd_ways_i),
+    .tag_wr_o          (pipe_tag_wr),
+    .tag_wr_done_i     (tag_wr_o),
+    .mshr_view_i       (mshr_view_i),
+    .mshr_record_o     (mshr_record_o),
+    .mshr_holder_o     (mshr_holder_o),
+    .victim_view_i     (victim_view_i),
+    .victim_claim_o    (victim_claim_o),
+    .victim_pushed_i   (victim_pushed),
+    .ret_entries_i     (ret_entries),
+    .ret_head_valid_i  (ret_head_valid),
+    .ret_head_idx_i    (ret_head_idx),
+    .ret_lookup_valid_o(ret_lookup_valid),
+    .ret_lookup_idx_o  (ret_lookup_idx),
+    .ret_queue_valid_o (ret_queue_valid),
+    .ret_queue_idx_o   (ret_queue_idx),
+    .ret_take_o        (ret_take),
+    .open_entries_i    (open_entries),
+    .open_free_valid_i (open_free_valid),
+    .open_free_idx_i   (open_free_idx),
+    .open_merge_o      (open_merge),
+    .push_valid_o      (pipe_push_valid),
+    .push_o            (pipe_push),
+    .answer_o          (pipe_answer),
+    .error_o           (error_o)
+  );
+
+  // Outbound queue
+  logic                        insert_valid;
+  snoop_desc_t                 insert;
+  logic        [PoolIdxBits:0] pool_free;
+  logic        [PoolIdxBits:0] pool_count;
+
+  tst_snoop_outq #(
+    .CFG   (CFG),
+    .desc_t(snoop_desc_t)
+  ) u_outq (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .active_i         (active_i),
+    .pipe_push_valid_i(pipe_push_valid),
+    .pipe_push_i      (pipe_push),
+    .mshr_out_valid_i (mshr_out_valid_i),
+    .mshr_out_i       (mshr_out_i),
+    .mshr_out_ready_o (mshr_out_ready_o),
+    .evict_out_valid_i(evict_out_valid_i),
+    .evict_out_i      (evict_out_i),
+    .evict_out_ready_o(evict_out_ready_o),
+    .victim_pushed_o  (victim_pushed),
+    .busy_i           (busy_o),
+    .open_free_valid_i(open_free_valid),
+    .open_free_idx_i  (open_free_idx),
+    .open_free_count_i(open_free_count),
+    .push_valid_o     (push_valid),
+    .push_o           (push),
+    .pool_free_i      (pool_free),
+    .pool_count_i     (pool_count),
+    .insert_valid_o   (insert_valid),
+    .insert_o         (insert)
+  );
+
+  // Issue window
+  logic             free_wr_valid;
+  snoop_tag_write_t free_wr;
+
+  tst_snoop_pool #(
+    .CFG         (CFG),
+    .ring_tok_t  (ring_tok_t),
+    .ring_data_t (ring_data_t),
+    .desc_t      (snoop_desc_t),
+    .open_entry_t(open_entry_t)
+  ) u_pool (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .insert_valid_i     (insert_valid),
+    .insert_i           (insert),
+    .free_o             (pool_free),
+    .count_o            (pool_count),
+    .busy_i             (busy_o[1:0]),
+    .victim_view_i      (victim_view_i),
+    .open_entries_i     (open_entries),
+    .open_free_o        (open_release),
+    .ret_left_valid_o   (ret_left_valid),
+    .ret_left_idx_o     (ret_left_idx),
+    .probe_valid_o      (probe_valid_o),
+    .probe_o            (probe_o),
+    .probe_ready_i      (probe_ready_i),
+    .probe_done_i       (probe_done_i),
+    .data_rd_o          (data_rd_o),
+    .data_rd_i          (data_rd_i),
+    .tok_inject_valid_o (tok_inject_valid_o),
+    .tok_inject_o       (tok_inject_o),
+    .tok_inject_ready_i (tok_inject_ready_i),
+    .data_inject_valid_o(data_inject_valid_o),
+    .data_inject_o      (data_inject_o),
+    .data_inject_ready_i(data_inject_ready_i),
+    .victim_release_o   (victim_release_o),
+    .free_wr_valid_o    (free_wr_valid),
+    .free_wr_o          (free_wr),
+    .free_wr_ready_i    (!pipe_tag_wr.valid)
+  );
+
+  // One snoop-copy write a cycle, decisions before way frees
+  always_comb begin
+    tag_wr_o = pipe_tag_wr;
+    if (!pipe_tag_wr.valid && free_wr_valid) begin
+      tag_wr_o = free_wr;
+    end
+  end
+
+  always_comb begin
+    events_o                = '0;
+    events_o.snoop_response = pipe_answer;
+    events_o.ret            = ret_i.valid;
+  end
+
+`ifndef SYNTHESIS
+  // The evict unit withdraws a push whose victim a snoop has claimed, so the
+  // push that is taken is always for an entry that is still unsent
+  logic evict_taken_unsent;
+  always_comb begin
+    evict_taken_unsent = 1'b0;
+    for (int i = 0; i < CFG.VICTIMS; i++) begin
+      if (evict_out_i.victim == victim_idx_t'(i)) begin
+        evict_taken_unsent = victim_view_i[i].unsent;
+      end
+    end
+  end
+
+  a_evict_push_unsent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    evict_out_valid_i && evict_out_ready_o |-> evict_taken_unsent)
+  else
+    $error(
+      "tst_snoop_engine: evict push for victim %0d, which a snoop already answered",
+      evict_out_i.victim
+    );
+`endif
+
+endmodule

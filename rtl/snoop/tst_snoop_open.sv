@@ -1,0 +1,171 @@
+// Queued messages that a passing request still changes instead of getting an
+// answer of its own: messages with P, reads-only hand-ons, and victim messages
+// and returns that a writer turns round to itself. An entry is allocated when
+// its message is pushed and freed when the message is injected. A hand-on
+// stops taking readers once a later message for its line is queued.
+module tst_snoop_open #(
+  /* verilator lint_off UNUSEDPARAM */
+  // The table is sized by the engine, not by the build
+  parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
+  /* verilator lint_on UNUSEDPARAM */
+  parameter int unsigned RING = 0,
+  parameter type desc_t = tst_snoop_pkg::snoop_desc_t,
+  parameter type open_entry_t = tst_snoop_pkg::open_entry_t,
+  parameter type open_merge_t = tst_snoop_pkg::open_merge_t,
+  localparam int unsigned Entries = tst_snoop_pkg::OpenEntries,
+  localparam int unsigned IdxBits = tst_snoop_pkg::OpenIdxBits
+) (
+  input  logic                            clk_i,
+  input  logic                            rst_ni,
+  input  tst_pkg::stop_id_t               stop_id_i,
+  input  logic                            push_valid_i,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the line, the kind and the destinations of a push are kept
+  input  desc_t                           push_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  open_merge_t                     merge_i,
+  input  logic              [Entries-1:0] free_i,
+  output open_entry_t       [Entries-1:0] entries_o,
+  output logic                            free_valid_o,
+  output logic              [IdxBits-1:0] free_idx_o,
+  output logic              [  IdxBits:0] free_count_o
+);
+
+  import tst_snoop_pkg::*;
+
+  localparam logic RingDir = (RING == 1);
+
+  open_entry_t [Entries-1:0] entry_q;
+
+  logic        [Entries-1:0] same_line;
+  logic        [Entries-1:0] further;
+  open_kind_e                push_kind;
+
+  // Allocation slot and room
+  always_comb begin
+    free_valid_o = 1'b0;
+    free_idx_o   = '0;
+    free_count_o = '0;
+    for (int i = Entries - 1; i >= 0; i--) begin
+      if (!entry_q[i].valid) begin
+        free_valid_o = 1'b1;
+        free_idx_o   = IdxBits'(i);
+      end
+    end
+    for (int i = 0; i < Entries; i++) begin
+      free_count_o = free_count_o + (IdxBits + 1)'(!entry_q[i].valid);
+    end
+  end
+
+  // Furthest of the two by ring distance from this stop
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      same_line[i] = entry_q[i].valid && (entry_q[i].addr == push_i.desc.addr);
+      further[i] = tst_pkg::ring_distance(RingDir, stop_id_i, merge_i.source) >
+        tst_pkg::ring_distance(RingDir, stop_id_i, entry_q[i].fdest);
+    end
+  end
+
+  always_comb begin
+    if (push_i.desc.prio) begin
+      push_kind = OPEN_PRIO;
+    end else if (push_i.turn) begin
+      push_kind = OPEN_TURN;
+    end else begin
+      push_kind = OPEN_HAND_ON;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_q <= '0;
+    end else begin
+      for (int i = 0; i < Entries; i++) begin
+        if (merge_i.mask[i]) begin
+          case (entry_q[i].kind)
+            OPEN_PRIO: begin
+              if (further[i]) begin
+                entry_q[i].fdest <= merge_i.source;
+              end
+              if (merge_i.write) begin
+                entry_q[i].store_pending <= 1'b1;
+              end
+            end
+            OPEN_HAND_ON: begin
+              entry_q[i].dest <= further[i] ? merge_i.source : entry_q[i].fdest;
+              if (further[i]) begin
+                entry_q[i].fdest <= merge_i.source;
+              end
+            end
+            default: begin
+              entry_q[i].dest          <= merge_i.source;
+              entry_q[i].fdest         <= merge_i.source;
+              entry_q[i].store_pending <= 1'b1;
+              entry_q[i].open          <= 1'b0;
+            end
+          endcase
+        end
+
+        // A later message for the line closes its hand-on
+        if (push_valid_i && same_line[i] && entry_q[i].kind == OPEN_HAND_ON) begin
+          entry_q[i].open <= 1'b0;
+        end
+      end
+
+      if (push_valid_i && push_i.open_valid) begin
+        entry_q[push_i.open_idx].valid         <= 1'b1;
+        entry_q[push_i.open_idx].open          <= 1'b1;
+        entry_q[push_i.open_idx].kind          <= push_kind;
+        entry_q[push_i.open_idx].addr          <= push_i.desc.addr;
+        entry_q[push_i.open_idx].dest          <= push_i.desc.dest;
+        entry_q[push_i.open_idx].fdest         <= push_i.desc.fdest;
+        entry_q[push_i.open_idx].store_pending <= push_i.desc.store_pending;
+      end
+
+      for (int i = 0; i < Entries; i++) begin
+        if (free_i[i]) begin
+          entry_q[i] <= '0;
+        end
+      end
+    end
+  end
+
+  assign entries_o = entry_q;
+
+`ifndef SYNTHESIS
+  logic [Entries-1:0] prio_same_line;
+  logic [Entries-1:0] valid_open;
+  logic [Entries-1:0] valid_open_or_closed;
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      valid_open_or_closed[i] = entry_q[i].valid;
+      prio_same_line[i]       = same_line[i] && (entry_q[i].kind == OPEN_PRIO);
+      valid_open[i]           = entry_q[i].valid && entry_q[i].open;
+    end
+  end
+
+  a_alloc_into_free_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    push_valid_i && push_i.open_valid |-> !entry_q[push_i.open_idx].valid)
+  else $error("tst_snoop_open: allocation into a busy entry");
+
+  a_one_prio_message_per_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    push_valid_i && push_i.desc.prio |-> prio_same_line == '0)
+  else $error("tst_snoop_open: second priority message queued for line %h", push_i.desc.addr);
+
+  a_merge_into_open_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (merge_i.mask & ~valid_open) == '0)
+  else $error("tst_snoop_open: merge into a closed entry");
+
+  a_free_of_valid_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (free_i & ~valid_open_or_closed) == '0)
+  else $error("tst_snoop_open: free of an empty entry");
+
+  a_no_merge_on_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (free_i & merge_i.mask) == '0)
+  else $error("tst_snoop_open: merge into a message that is leaving");
+
+`endif
+
+endmodule

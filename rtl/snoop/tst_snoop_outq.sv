@@ -1,0 +1,232 @@
+// Outbound queue of one ring: takes one descriptor a cycle, the pipeline's
+// first and the MSHR file's or the evict unit's in the cycles it leaves free,
+// and keeps them in decision order in a RAM until the issue window has room.
+// A descriptor that finds the RAM empty goes straight to the window.
+module tst_snoop_outq #(
+  parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
+  parameter type desc_t = tst_snoop_pkg::snoop_desc_t,
+  localparam int unsigned Depth = CFG.RSP_QUEUE_DEPTH,
+  localparam int unsigned PtrBits = $clog2(Depth),
+  localparam int unsigned PoolBits = tst_snoop_pkg::PoolIdxBits + 1,
+  localparam int unsigned OpenBits = tst_snoop_pkg::OpenIdxBits + 1
+) (
+  input  logic                                                    clk_i,
+  input  logic                                                    rst_ni,
+  input  logic                                                    active_i,
+  // pushes
+  input  logic                                                    pipe_push_valid_i,
+  input  desc_t                                                   pipe_push_i,
+  input  logic                                                    mshr_out_valid_i,
+  input  tst_pkg::out_desc_t                                      mshr_out_i,
+  output logic                                                    mshr_out_ready_o,
+  input  logic                                                    evict_out_valid_i,
+  input  tst_pkg::out_desc_t                                      evict_out_i,
+  output logic                                                    evict_out_ready_o,
+  output tst_pkg::victim_event_t                                  victim_pushed_o,
+  input  tst_pkg::busy_line_t    [      tst_pkg::SnoopStages-1:0] busy_i,
+  // open-message table
+  input  logic                                                    open_free_valid_i,
+  input  logic                   [tst_snoop_pkg::OpenIdxBits-1:0] open_free_idx_i,
+  input  logic                   [                  OpenBits-1:0] open_free_count_i,
+  output logic                                                    push_valid_o,
+  output desc_t                                                   push_o,
+  // issue window
+  input  logic                   [                  PoolBits-1:0] pool_free_i,
+  input  logic                   [                  PoolBits-1:0] pool_count_i,
+  output logic                                                    insert_valid_o,
+  output desc_t                                                   insert_o
+);
+
+  import tst_pkg::*;
+
+  localparam int unsigned CountBits = PtrBits + 1;
+  localparam int unsigned Width = $bits(desc_t);
+
+  logic [  PtrBits-1:0] wr_ptr_q;
+  logic [  PtrBits-1:0] rd_ptr_q;
+  logic [CountBits-1:0] count_q;
+  logic                 rd_pending_q;
+  logic                 rr_evict_q;
+
+  // Occupancy counts the RAM, the read in flight and the window
+  logic [  CountBits:0] total;
+  logic                 room;
+
+  assign total = (CountBits + 1)'(count_q) + (CountBits + 1)'(rd_pending_q) +
+                 (CountBits + 1)'(pool_count_i);
+  assign room = total < (CountBits + 1)'(Depth);
+
+  // Messages that passing requests may still join
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only a few fields of the descriptor decide
+  function automatic logic mergeable(out_desc_t d);
+    return d.prio || ((d.data_src != SRC_NONE) && (d.tokens >= token_count_t'(2)) &&
+                      !d.store_pending);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The MSHR file pushes hand-ons and forwards, the evict unit victim messages;
+  // every victim message can still be changed by a passing request
+  function automatic desc_t from_unit(out_desc_t d, logic victim, logic open_valid,
+                                      logic [tst_snoop_pkg::OpenIdxBits-1:0] open_idx);
+    desc_t r;
+    r                = '0;
+    r.desc           = d;
+    r.victim_wait    = (d.data_src == SRC_VICTIM);
+    r.victim_release = victim;
+    r.turn           = victim && !d.prio;
+    r.open_valid     = open_valid && (victim || mergeable(d));
+    r.open_idx       = open_idx;
+    return r;
+  endfunction
+
+  function automatic logic line_busy(line_addr_t addr);
+    logic hit;
+    hit = 1'b0;
+    for (int s = 0; s < SnoopStages; s++) begin
+      hit = hit || (busy_i[s].valid && (busy_i[s].addr == addr));
+    end
+    return hit;
+  endfunction
+
+  // MSHR and evict pushes share the cycles the pipeline leaves free, and wait
+  // while their line is in the pipeline (local order)
+  logic open_room;
+  logic mshr_busy;
+  logic evict_busy;
+  logic mshr_ok;
+  logic evict_ok;
+  logic mshr_grant;
+  logic evict_grant;
+
+  assign open_room = open_free_count_i > OpenBits'(tst_snoop_pkg::OpenReserve);
+  always_comb begin
+    mshr_busy  = line_busy(mshr_out_i.addr);
+    evict_busy = line_busy(evict_out_i.addr);
+  end
+
+  assign mshr_ok  = (!mergeable(mshr_out_i) || open_room) && !mshr_busy;
+  assign evict_ok = open_room && !evict_busy;
+
+  always_comb begin
+    mshr_out_ready_o  = 1'b0;
+    evict_out_ready_o = 1'b0;
+    if (active_i && !pipe_push_valid_i && room) begin
+      mshr_out_ready_o  = mshr_ok && !(evict_out_valid_i && evict_ok && rr_evict_q);
+      evict_out_ready_o = evict_ok && !(mshr_out_valid_i && mshr_ok && !rr_evict_q);
+    end
+    mshr_grant  = mshr_out_valid_i && mshr_out_ready_o;
+    evict_grant = evict_out_valid_i && evict_out_ready_o;
+  end
+
+  assign victim_pushed_o.valid = evict_grant;
+  assign victim_pushed_o.idx   = evict_out_i.victim;
+
+  always_comb begin
+    push_valid_o = pipe_push_valid_i || mshr_grant || evict_grant;
+    if (pipe_push_valid_i) begin
+      push_o = pipe_push_i;
+    end else if (mshr_grant) begin
+      push_o = from_unit(mshr_out_i, 1'b0, open_free_valid_i, open_free_idx_i);
+    end else begin
+      push_o = from_unit(evict_out_i, 1'b1, open_free_valid_i, open_free_idx_i);
+    end
+  end
+
+  // RAM or straight to the window
+  logic  bypass;
+  logic  ram_write;
+  logic  ram_read;
+  desc_t ram_rdata;
+
+  assign bypass    = push_valid_o && (count_q == '0) && !rd_pending_q && (pool_free_i != '0);
+  assign ram_write = push_valid_o && !bypass;
+
+  always_comb begin
+    insert_valid_o = rd_pending_q || bypass;
+    insert_o       = rd_pending_q ? ram_rdata : push_o;
+  end
+
+  // One read in flight, started only when the window will have a slot for it
+  assign ram_read = (count_q != '0) &&
+                    ((PoolBits + 1)'(pool_free_i) > (PoolBits + 1)'(insert_valid_o));
+
+  tst_ram_1r1w #(
+    .DEPTH(Depth),
+    .WIDTH(Width)
+  ) u_ram (
+    .clk_i  (clk_i),
+    .re_i   (ram_read),
+    .raddr_i(rd_ptr_q),
+    .rdata_o(ram_rdata),
+    .we_i   (ram_write),
+    .waddr_i(wr_ptr_q),
+    .wdata_i(push_o)
+  );
+
+  function automatic logic [PtrBits-1:0] next_ptr(logic [PtrBits-1:0] ptr);
+    return (ptr == PtrBits'(Depth - 1)) ? '0 : ptr + PtrBits'(1);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ptr_q     <= '0;
+      rd_ptr_q     <= '0;
+      count_q      <= '0;
+      rd_pending_q <= 1'b0;
+      rr_evict_q   <= 1'b0;
+    end else begin
+      if (ram_write) begin
+        wr_ptr_q <= next_ptr(wr_ptr_q);
+      end
+      if (ram_read) begin
+        rd_ptr_q <= next_ptr(rd_ptr_q);
+      end
+      count_q      <= count_q + CountBits'(ram_write) - CountBits'(ram_read);
+      rd_pending_q <= ram_read;
+      if (mshr_grant) begin
+        rr_evict_q <= 1'b1;
+      end else if (evict_grant) begin
+        rr_evict_q <= 1'b0;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_queue_within_protocol_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) total <= (CountBits + 1)'(Depth))
+  else $error("tst_snoop_outq: %0d descriptors queued, bound is %0d", total, Depth);
+
+  a_pipeline_push_finds_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pipe_push_valid_i |-> count_q < CountBits'(Depth))
+  else $error("tst_snoop_outq: pipeline push into a full queue");
+
+  a_mshr_push_line_not_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mshr_grant |-> !mshr_busy)
+  else $error("tst_snoop_outq: MSHR push for line %h in the snoop pipeline", mshr_out_i.addr);
+
+  a_evict_push_line_not_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) evict_grant |-> !evict_busy)
+  else $error("tst_snoop_outq: evict push for line %h in the snoop pipeline", evict_out_i.addr);
+
+  a_mshr_push_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mshr_out_valid_i && !mshr_out_ready_o |=> mshr_out_valid_i && $stable(
+    mshr_out_i
+  ))
+  else $error("tst_snoop_outq: MSHR push withdrawn before it was taken");
+
+  a_unit_push_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    push_valid_o |-> push_o.desc.tokens != '0 && push_o.desc.tokens <= 5'd16 &&
+                     (!push_o.desc.prio || push_o.desc.data_src != SRC_NONE))
+  else $error("tst_snoop_outq: malformed descriptor for line %h", push_o.desc.addr);
+
+  a_count_consistent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (wr_ptr_q == rd_ptr_q) == ((count_q == '0) || (count_q == CountBits'(Depth))))
+  else $error("tst_snoop_outq: pointers and count disagree");
+`endif
+
+endmodule

@@ -1,0 +1,537 @@
+// Issue window of the outbound queue. Descriptors leave the queue RAM in
+// decision order into a few flop slots, where a slot waiting for its L1 probe
+// answer or its victim entry lets slots of other lines go ahead; slots of one
+// line stay in order. Token messages go to the ring from here. A data message
+// reads its line once it may go, as early as the cycle it enters, and waits for
+// a ring slot in a small line buffer.
+module tst_snoop_pool #(
+  parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
+  parameter type ring_tok_t = tst_pkg::ring_tok_t,
+  parameter type ring_data_t = tst_pkg::ring_data_t,
+  parameter type desc_t = tst_snoop_pkg::snoop_desc_t,
+  parameter type open_entry_t = tst_snoop_pkg::open_entry_t,
+  localparam int unsigned Slots = tst_snoop_pkg::PoolEntries,
+  localparam int unsigned SlotBits = tst_snoop_pkg::PoolIdxBits,
+  localparam int unsigned OpenEntries = tst_snoop_pkg::OpenEntries
+) (
+  input  logic                                                      clk_i,
+  input  logic                                                      rst_ni,
+  input  logic                                                      insert_valid_i,
+  input  desc_t                                                     insert_i,
+  output logic                      [                   SlotBits:0] free_o,
+  output logic                      [                   SlotBits:0] count_o,
+  input  tst_pkg::busy_line_t       [                          1:0] busy_i,
+  input  tst_pkg::victim_view_t     [              CFG.VICTIMS-1:0] victim_view_i,
+  input  open_entry_t               [              OpenEntries-1:0] open_entries_i,
+  output logic                      [              OpenEntries-1:0] open_free_o,
+  // return buffer
+  output logic                                                      ret_left_valid_o,
+  output logic                      [tst_snoop_pkg::RetIdxBits-1:0] ret_left_idx_o,
+  // L1 probes
+  output logic                                                      probe_valid_o,
+  output tst_pkg::probe_req_t                                       probe_o,
+  input  logic                                                      probe_ready_i,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // A probe that found no copy still ends the wait, so had_copy is not needed
+  input  tst_pkg::probe_done_t                                      probe_done_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  // data array
+  output tst_pkg::data_snoop_read_t                                 data_rd_o,
+  input  tst_pkg::line_data_t                                       data_rd_i,
+  // ring stop
+  output logic                                                      tok_inject_valid_o,
+  output ring_tok_t                                                 tok_inject_o,
+  input  logic                                                      tok_inject_ready_i,
+  output logic                                                      data_inject_valid_o,
+  output ring_data_t                                                data_inject_o,
+  input  logic                                                      data_inject_ready_i,
+  // evict unit and the snoop tag copy
+  output tst_pkg::victim_event_t                                    victim_release_o,
+  output logic                                                      free_wr_valid_o,
+  output tst_pkg::snoop_tag_write_t                                 free_wr_o,
+  input  logic                                                      free_wr_ready_i
+);
+
+  import tst_pkg::*;
+
+  localparam int unsigned Latency = DataReadLatency;
+  localparam int unsigned Buffers = tst_snoop_pkg::DataBuffers;
+  localparam int unsigned BufBits = (Buffers > 1) ? $clog2(Buffers) : 1;
+  localparam int unsigned FreeDepth = 2;
+  localparam int unsigned FreeCntBits = 2;
+  localparam int unsigned UseBits = $clog2(Buffers + Latency + 1);
+
+  typedef logic [SlotBits-1:0] slot_t;
+
+  typedef struct packed {
+    slot_t       slot;
+    line_addr_t  addr;
+    way_idx_t    way;
+    probe_kind_e kind;
+  } probe_entry_t;
+
+  typedef struct packed {
+    logic  valid;
+    slot_t slot;
+  } track_t;
+
+  typedef struct packed {
+    slot_t      slot;
+    line_data_t data;
+  } line_buf_t;
+
+  // Slot state
+  logic             [      Slots-1:0]            valid_q;
+  desc_t            [      Slots-1:0]            desc_q;
+  logic             [      Slots-1:0]            probe_wait_q;
+  logic             [      Slots-1:0]            read_q;
+  logic             [      Slots-1:0][Slots-1:0] older_q;
+  logic             [      Slots-1:0][Slots-1:0] same_q;
+
+  // Probe queue and answers in flight
+  probe_entry_t     [      Slots-1:0]            probe_fifo_q;
+  logic             [   SlotBits-1:0]            probe_wr_q;
+  logic             [   SlotBits-1:0]            probe_rd_q;
+  logic             [     SlotBits:0]            probe_cnt_q;
+  slot_t            [      Slots-1:0]            asked_fifo_q;
+  logic             [   SlotBits-1:0]            asked_wr_q;
+  logic             [   SlotBits-1:0]            asked_rd_q;
+  logic             [     SlotBits:0]            asked_cnt_q;
+
+  // Data reads in flight and lines waiting for a slot on the ring
+  track_t           [    Latency-1:0]            track_q;
+  line_buf_t        [    Buffers-1:0]            buf_q;
+  logic             [    BufBits-1:0]            buf_wr_q;
+  logic             [    BufBits-1:0]            buf_rd_q;
+  logic             [      BufBits:0]            buf_cnt_q;
+
+  // Way frees waiting for the tag write port
+  snoop_tag_write_t [  FreeDepth-1:0]            free_fifo_q;
+  logic                                          free_wr_q;
+  logic                                          free_rd_q;
+  logic             [FreeCntBits-1:0]            free_cnt_q;
+
+  victim_event_t                                 release_q;
+
+  // Occupancy
+  always_comb begin
+    count_o = '0;
+    for (int i = 0; i < Slots; i++) begin
+      count_o = count_o + (SlotBits + 1)'(valid_q[i]);
+    end
+    free_o = (SlotBits + 1)'(Slots) - count_o;
+  end
+
+  // Eligibility: answers in, victim ready, nothing older of the line left
+  logic [Slots-1:0] is_data;
+  logic [Slots-1:0] eligible;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Descriptors are read in part wherever they are used
+  function automatic logic victim_ready(desc_t d);
+    return !d.victim_wait || victim_view_i[d.desc.victim].prepared;
+  endfunction
+
+  always_comb begin
+    for (int i = 0; i < Slots; i++) begin
+      is_data[i]  = desc_q[i].desc.data_src != SRC_NONE;
+      eligible[i] = valid_q[i] && !probe_wait_q[i] && victim_ready(desc_q[i]) && (same_q[i] == '0);
+    end
+  end
+
+  function automatic logic [Slots-1:0] oldest(logic [Slots-1:0] cand);
+    logic [Slots-1:0] r;
+    for (int i = 0; i < Slots; i++) begin
+      r[i] = cand[i] && ((older_q[i] & cand) == '0);
+    end
+    return r;
+  endfunction
+
+  function automatic slot_t encode(logic [Slots-1:0] onehot);
+    slot_t r;
+    r = '0;
+    for (int i = 0; i < Slots; i++) begin
+      if (onehot[i]) begin
+        r = r | slot_t'(i);
+      end
+    end
+    return r;
+  endfunction
+
+  function automatic logic line_in_stage01(line_addr_t addr);
+    return (busy_i[0].valid && (busy_i[0].addr == addr)) ||
+           (busy_i[1].valid && (busy_i[1].addr == addr));
+  endfunction
+
+  // Data side: line buffer head, or the line arriving this cycle
+  track_t     arrive;
+  logic       head_valid;
+  slot_t      head_slot;
+  line_data_t head_data;
+  desc_t      head_desc;
+  desc_t      tok_desc;
+  desc_t      rd_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       free_full;
+  logic       data_go;
+
+  assign arrive    = track_q[Latency-1];
+  assign free_full = free_cnt_q == FreeCntBits'(FreeDepth);
+
+  always_comb begin
+    if (buf_cnt_q != '0) begin
+      head_valid = 1'b1;
+      head_slot  = buf_q[buf_rd_q].slot;
+      head_data  = buf_q[buf_rd_q].data;
+    end else begin
+      head_valid = arrive.valid;
+      head_slot  = arrive.slot;
+      head_data  = data_rd_i;
+    end
+    head_desc = desc_q[head_slot];
+  end
+
+  // A message waits while a request for its line is in stage 0 or 1, because
+  // that request is ordered ahead of it and may still change it
+  logic data_blocked;
+  always_comb begin
+    data_blocked = line_in_stage01(head_desc.desc.addr) || (head_desc.desc.free_way && free_full);
+  end
+
+  always_comb begin
+    data_inject_valid_o         = head_valid && !data_blocked;
+    data_inject_o               = '0;
+    data_inject_o.valid         = 1'b1;
+    data_inject_o.addr          = head_desc.desc.addr;
+    data_inject_o.tokens        = head_desc.desc.tokens;
+    data_inject_o.prio          = head_desc.desc.prio;
+    data_inject_o.dirty         = head_desc.desc.dirty;
+    data_inject_o.store_pending = head_desc.desc.store_pending;
+    data_inject_o.fdest         = head_desc.desc.fdest;
+    data_inject_o.dest          = head_desc.desc.dest;
+    data_inject_o.data          = head_data;
+    if (head_desc.open_valid) begin
+      data_inject_o.dest          = open_entries_i[head_desc.open_idx].dest;
+      data_inject_o.fdest         = open_entries_i[head_desc.open_idx].fdest;
+      data_inject_o.store_pending = open_entries_i[head_desc.open_idx].store_pending;
+    end
+  end
+
+  assign data_go = data_inject_valid_o && data_inject_ready_i;
+
+  // Token side: the oldest ready token message
+  logic  [Slots-1:0] tok_cand;
+  logic  [Slots-1:0] tok_sel;
+  slot_t             tok_slot;
+  logic              tok_go;
+
+  always_comb begin
+    for (int i = 0; i < Slots; i++) begin
+      // One way free and one victim release a cycle, the data side first
+      tok_cand[i] = eligible[i] && !is_data[i] && !line_in_stage01(desc_q[i].desc.addr) &&
+        !(desc_q[i].desc.free_way && (free_full || (head_valid && head_desc.desc.free_way))) &&
+        !(desc_q[i].victim_release && head_valid && head_desc.victim_release);
+    end
+    tok_sel  = oldest(tok_cand);
+    tok_slot = encode(tok_sel);
+    tok_desc = desc_q[tok_slot];
+  end
+
+  always_comb begin
+    tok_inject_valid_o         = |tok_sel;
+    tok_inject_o               = '0;
+    tok_inject_o.valid         = 1'b1;
+    tok_inject_o.addr          = tok_desc.desc.addr;
+    tok_inject_o.tokens        = tok_desc.desc.tokens;
+    tok_inject_o.store_pending = tok_desc.desc.store_pending;
+    tok_inject_o.fdest         = tok_desc.desc.fdest;
+    tok_inject_o.dest          = tok_desc.desc.dest;
+    if (tok_desc.open_valid) begin
+      tok_inject_o.dest          = open_entries_i[tok_desc.open_idx].dest;
+      tok_inject_o.fdest         = open_entries_i[tok_desc.open_idx].fdest;
+      tok_inject_o.store_pending = open_entries_i[tok_desc.open_idx].store_pending;
+    end
+  end
+
+  assign tok_go = tok_inject_valid_o && tok_inject_ready_i;
+
+  logic [Slots-1:0] leaving;
+  always_comb begin
+    leaving = '0;
+    if (tok_go) begin
+      leaving[tok_slot] = 1'b1;
+    end
+    if (data_go) begin
+      leaving[head_slot] = 1'b1;
+    end
+  end
+
+  // Data reads: the oldest waiting slot, else the one entering now
+  logic                credit;
+  logic  [  Slots-1:0] rd_sel;
+  logic                rd_old;
+  slot_t               ins_slot;
+  logic  [  Slots-1:0] ins_same;
+  logic                rd_new;
+  slot_t               rd_slot;
+  logic  [UseBits-1:0] in_use;
+
+  always_comb begin
+    in_use = UseBits'(buf_cnt_q);
+    for (int k = 0; k < Latency; k++) begin
+      in_use = in_use + UseBits'(track_q[k].valid);
+    end
+    credit   = in_use < UseBits'(Buffers);
+    rd_sel   = oldest(eligible & is_data & ~read_q);
+    rd_old   = credit && (|rd_sel);
+
+    ins_slot = '0;
+    for (int i = Slots - 1; i >= 0; i--) begin
+      if (!valid_q[i]) begin
+        ins_slot = slot_t'(i);
+      end
+    end
+    for (int i = 0; i < Slots; i++) begin
+      ins_same[i] = valid_q[i] && !leaving[i] && (desc_q[i].desc.addr == insert_i.desc.addr);
+    end
+    rd_new = insert_valid_i && credit && !rd_old && (insert_i.desc.data_src != SRC_NONE) &&
+             !insert_i.probe && victim_ready(insert_i) && (ins_same == '0);
+
+    rd_slot = rd_old ? encode(rd_sel) : ins_slot;
+    rd_desc = rd_old ? desc_q[rd_slot] : insert_i;
+  end
+
+  always_comb begin
+    data_rd_o.valid  = rd_old || rd_new;
+    data_rd_o.src    = rd_desc.desc.data_src;
+    data_rd_o.addr   = rd_desc.desc.addr;
+    data_rd_o.way    = rd_desc.desc.way;
+    data_rd_o.victim = rd_desc.desc.victim;
+  end
+
+  // Probes go out in the order the slots were filled
+  logic probe_go;
+  logic probe_push;
+
+  assign probe_push    = insert_valid_i && insert_i.probe;
+  assign probe_valid_o = probe_cnt_q != '0;
+  assign probe_o.addr  = probe_fifo_q[probe_rd_q].addr;
+  assign probe_o.way   = probe_fifo_q[probe_rd_q].way;
+  assign probe_o.kind  = probe_fifo_q[probe_rd_q].kind;
+  assign probe_go      = probe_valid_o && probe_ready_i;
+
+  slot_t answered;
+  assign answered = asked_fifo_q[asked_rd_q];
+
+  // Way frees
+  logic free_push;
+  snoop_tag_write_t free_new;
+
+  always_comb begin
+    free_push      = 1'b0;
+    free_new       = '0;
+    free_new.valid = 1'b1;
+    if (data_go && head_desc.desc.free_way) begin
+      free_push     = 1'b1;
+      free_new.addr = head_desc.desc.addr;
+      free_new.way  = head_desc.desc.way;
+    end else if (tok_go && tok_desc.desc.free_way) begin
+      free_push     = 1'b1;
+      free_new.addr = tok_desc.desc.addr;
+      free_new.way  = tok_desc.desc.way;
+    end
+  end
+
+  logic free_pop;
+  assign free_wr_valid_o = free_cnt_q != '0;
+  assign free_wr_o       = free_fifo_q[free_rd_q];
+  assign free_pop        = free_wr_valid_o && free_wr_ready_i;
+
+  always_comb begin
+    open_free_o = '0;
+    if (data_go && head_desc.open_valid) begin
+      open_free_o[head_desc.open_idx] = 1'b1;
+    end
+    if (tok_go && tok_desc.open_valid) begin
+      open_free_o[tok_desc.open_idx] = 1'b1;
+    end
+  end
+
+  // A re-injected return frees its buffer entry once it has left
+  assign ret_left_valid_o = tok_go && tok_desc.ret_valid;
+  assign ret_left_idx_o   = tok_desc.ret_idx;
+  assign victim_release_o = release_q;
+
+  logic buf_push;
+  logic buf_pop;
+  assign buf_pop  = data_go && (buf_cnt_q != '0);
+  assign buf_push = arrive.valid && !(data_go && (buf_cnt_q == '0));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q      <= '0;
+      desc_q       <= '0;
+      probe_wait_q <= '0;
+      read_q       <= '0;
+      older_q      <= '0;
+      same_q       <= '0;
+      probe_fifo_q <= '0;
+      probe_wr_q   <= '0;
+      probe_rd_q   <= '0;
+      probe_cnt_q  <= '0;
+      asked_fifo_q <= '0;
+      asked_wr_q   <= '0;
+      asked_rd_q   <= '0;
+      asked_cnt_q  <= '0;
+      track_q      <= '0;
+      buf_q        <= '0;
+      buf_wr_q     <= '0;
+      buf_rd_q     <= '0;
+      buf_cnt_q    <= '0;
+      free_fifo_q  <= '0;
+      free_wr_q    <= 1'b0;
+      free_rd_q    <= 1'b0;
+      free_cnt_q   <= '0;
+      release_q    <= '0;
+    end else begin
+      // Slots leaving and entering
+      for (int i = 0; i < Slots; i++) begin
+        if (leaving[i]) begin
+          valid_q[i] <= 1'b0;
+        end
+        for (int j = 0; j < Slots; j++) begin
+          if (leaving[j]) begin
+            older_q[i][j] <= 1'b0;
+            same_q[i][j]  <= 1'b0;
+          end
+        end
+      end
+      if (rd_old) begin
+        read_q[rd_slot] <= 1'b1;
+      end
+      if (insert_valid_i) begin
+        valid_q[ins_slot]      <= 1'b1;
+        desc_q[ins_slot]       <= insert_i;
+        probe_wait_q[ins_slot] <= insert_i.probe;
+        read_q[ins_slot]       <= rd_new;
+        older_q[ins_slot]      <= valid_q & ~leaving;
+        same_q[ins_slot]       <= ins_same;
+      end
+
+      // Probe answers, in order
+      if (probe_done_i.valid) begin
+        probe_wait_q[answered] <= 1'b0;
+        if (probe_done_i.dirty && desc_q[answered].desc.prio) begin
+          desc_q[answered].desc.dirty <= 1'b1;
+        end
+      end
+
+      if (probe_push) begin
+        probe_fifo_q[probe_wr_q].slot <= ins_slot;
+        probe_fifo_q[probe_wr_q].addr <= insert_i.desc.addr;
+        probe_fifo_q[probe_wr_q].way  <= insert_i.desc.way;
+        probe_fifo_q[probe_wr_q].kind <= insert_i.probe_kind;
+        probe_wr_q                    <= probe_wr_q + SlotBits'(1);
+      end
+      if (probe_go) begin
+        probe_rd_q               <= probe_rd_q + SlotBits'(1);
+        asked_fifo_q[asked_wr_q] <= probe_fifo_q[probe_rd_q].slot;
+        asked_wr_q               <= asked_wr_q + SlotBits'(1);
+      end
+      probe_cnt_q <= probe_cnt_q + (SlotBits + 1)'(probe_push) - (SlotBits + 1)'(probe_go);
+      if (probe_done_i.valid) begin
+        asked_rd_q <= asked_rd_q + SlotBits'(1);
+      end
+      asked_cnt_q <= asked_cnt_q + (SlotBits + 1)'(probe_go) - (SlotBits + 1)'(probe_done_i.valid);
+
+      // Data reads and the line buffer
+      track_q[0].valid <= rd_old || rd_new;
+      track_q[0].slot <= rd_slot;
+      for (int k = 1; k < Latency; k++) begin
+        track_q[k] <= track_q[k-1];
+      end
+      if (buf_push) begin
+        buf_q[buf_wr_q].slot <= arrive.slot;
+        buf_q[buf_wr_q].data <= data_rd_i;
+        buf_wr_q             <= (buf_wr_q == BufBits'(Buffers - 1)) ? '0 : buf_wr_q + BufBits'(1);
+      end
+      if (buf_pop) begin
+        buf_rd_q <= (buf_rd_q == BufBits'(Buffers - 1)) ? '0 : buf_rd_q + BufBits'(1);
+      end
+      buf_cnt_q <= buf_cnt_q + (BufBits + 1)'(buf_push) - (BufBits + 1)'(buf_pop);
+
+      // Way frees, oldest first
+      if (free_push) begin
+        free_fifo_q[free_wr_q] <= free_new;
+        free_wr_q              <= free_wr_q + 1'b1;
+      end
+      if (free_pop) begin
+        free_rd_q <= free_rd_q + 1'b1;
+      end
+      free_cnt_q <= free_cnt_q + FreeCntBits'(free_push) - FreeCntBits'(free_pop);
+
+      // Victim entries whose message has left
+      release_q  <= '0;
+      if (data_go && head_desc.victim_release) begin
+        release_q.valid <= 1'b1;
+        release_q.idx   <= head_desc.desc.victim;
+      end else if (tok_go && tok_desc.victim_release) begin
+        release_q.valid <= 1'b1;
+        release_q.idx   <= tok_desc.desc.victim;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_insert_into_free_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) insert_valid_i |-> !valid_q[ins_slot])
+  else $error("tst_snoop_pool: insert with no free slot");
+
+  a_probe_answer_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) probe_done_i.valid |-> asked_cnt_q != '0)
+  else $error("tst_snoop_pool: probe answer with no probe outstanding");
+
+  a_probe_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    probe_valid_o && !probe_ready_i |=> probe_valid_o && $stable(
+    probe_o
+  ))
+  else $error("tst_snoop_pool: probe request changed before it was taken");
+
+  a_line_buffer_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    buf_push |-> buf_cnt_q < (BufBits + 1)'(Buffers) || buf_pop)
+  else $error("tst_snoop_pool: line buffer overflow");
+
+  a_arrival_for_live_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    arrive.valid |-> valid_q[arrive.slot] && read_q[arrive.slot])
+  else $error("tst_snoop_pool: line arrived for a slot that did not read");
+
+  a_free_fifo_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_push |-> !free_full || free_pop)
+  else $error("tst_snoop_pool: way-free queue overflow");
+
+  a_token_message_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tok_inject_valid_o |-> tok_inject_o.tokens != '0 && tok_inject_o.tokens <= 5'd16 &&
+                           !tok_desc.desc.prio)
+  else $error("tst_snoop_pool: malformed token message for line %h", tok_inject_o.addr);
+
+  a_return_left_on_token_ring :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) data_go |-> !head_desc.ret_valid)
+  else $error("tst_snoop_pool: a return queued as a data message");
+
+  a_data_message_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    data_inject_valid_o |-> data_inject_o.tokens != '0 && data_inject_o.tokens <= 5'd16 &&
+                            (!data_inject_o.dirty || data_inject_o.prio))
+  else $error("tst_snoop_pool: malformed data message for line %h", data_inject_o.addr);
+
+  a_one_line_at_a_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tok_go && data_go |-> tok_desc.desc.addr != head_desc.desc.addr)
+  else $error("tst_snoop_pool: two messages of one line injected together");
+`endif
+
+endmodule
