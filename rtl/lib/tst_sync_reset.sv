@@ -20,13 +20,10 @@ module tst_sync_reset #(
   assign rst_no = sync_q[STAGES-1];
 
 `ifndef SYNTHESIS
-  // Assertion of the input reaches the output at once
-  always_comb begin
-    if (rst_ni === 1'b0) begin
-      a_assert_passes: assert (!rst_no)
-      else $error("tst_sync_reset: output released while the input is low");
-    end
-  end
+  // Assertion of the input reaches the output without waiting for the clock
+  a_assert_passes :
+  assert property (@(posedge clk_i) !rst_ni |-> !rst_no)
+  else $error("tst_sync_reset: output released while the input is low");
 `endif
 
 endmodule

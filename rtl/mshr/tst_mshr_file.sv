@@ -847,13 +847,12 @@ module tst_mshr_file #(
   end
 
   // One valid entry per line
-  always_comb begin
-    for (int i = 0; i < Entries; i++) begin
-      for (int j = i + 1; j < Entries; j++) begin
-        a_one_entry_per_line :
-        assert (!rst_ni || !(view[i].valid && view[j].valid && addr_of[i] == addr_of[j]))
-        else $error("tst_mshr_file: entries %0d and %0d hold one line", i, j);
-      end
+  for (genvar i = 0; i < Entries; i++) begin : g_one_line_i
+    for (genvar j = i + 1; j < Entries; j++) begin : g_one_line_j
+      a_one_entry_per_line :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(view[i].valid && view[j].valid && addr_of[i] == addr_of[j]))
+      else $error("tst_mshr_file: entries %0d and %0d hold one line", i, j);
     end
   end
 

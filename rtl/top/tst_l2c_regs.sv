@@ -240,9 +240,11 @@ module tst_l2c_regs #(
 
 `ifndef SYNTHESIS
   // APB protocol seen from the master
-  a_enable_needs_select :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_penable_i |-> apb_psel_i)
-  else $error("tst_l2c_regs: penable without psel");
+  // PENABLE may be shared between slaves, so only a selected access phase is checked
+  a_access_after_setup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    apb_psel_i && apb_penable_i |-> $past(apb_psel_i))
+  else $error("tst_l2c_regs: access phase without a setup phase");
 
   a_setup_then_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni) setup |=> apb_psel_i && apb_penable_i)
