@@ -1,0 +1,538 @@
+Test plan
+=========
+
+The top-level testbench builds a ring of real ``tst_l2c`` agents, memory stops
+and pass-through positions, drives every agent from an L1 model, and checks
+everything that crosses a ring link or an L1 channel against a reference model
+of RING-ORDER written from the specification. Nothing in it looks inside the
+RTL. Expected values come from the reference model and the test's own
+prediction of the protocol, never from the design.
+
+Testbench
+---------
+
+The testbench is module-based SystemVerilog and runs in Verilator and in the
+team's simulator. Its parts live in ``dv/tb/``.
+
+``tst_tb_ring``
+   Connects ``NUM_STOPS`` positions in ring order on both rings. Ring 0 output
+   of stop i feeds ring 0 input of stop i+1, ring 1 output of stop i feeds
+   ring 1 input of stop i-1. A position holds an agent (``tst_l2c`` with
+   ``stop_id_i`` set to its position, plus its L1 model), a memory stop, or a
+   pass-through register. The ring monitor watches every link.
+
+``tst_tb_mem_stop``
+   The memory stop model. It keeps one all-or-none bit per line, set for every
+   line at reset, and the line data. A GETS, GETM or COLLECT for a line it
+   holds is answered with P, all 16 tokens and the line, 60 cycles after the
+   request passed, with dest and fdest set to the source. While that answer
+   waits, requests for the line that pass widen its fdest, and a passing GETM
+   or COLLECT sets store-pending. It removes a return of all 16 tokens whose
+   dest and fdest name it, and keeps its data. It injects only after it has seen the marked slot, uses
+   home-slot reservation, and sets the slot mark when it is stop 0. Tests can
+   also make it place chosen messages on the ring, and background load on the
+   data subrings (see `Targets`_).
+
+``tst_tb_l1``
+   The L1 model of one agent. Tests give it load, store and evict commands.
+   It runs up to 24 of them at once, one at a time per line, and keeps a small
+   cache of state and data. It answers probes in order and without waiting on
+   any other channel, performs a granted store before it answers a probe for
+   that line, answers a probe for a line in its writeback buffer with that
+   data, and sends no request for a line until the last beat of its writeback
+   has been accepted. Every store writes a value unique to that store. Random
+   backpressure can be set on every L1 channel, and a fixed-timing mode stores
+   in the cycle after the last beat and answers a probe in the next cycle.
+
+``tst_tb_ring_monitor``
+   Derives each stop's token and P holdings per line from what enters the stop
+   and what leaves it one cycle later (a copy take leaves the message one token
+   lighter). It logs every injection and take for the directed tests and
+   measures snoop answer latency.
+
+``tst_tb_pkg``
+   Holds the reference model, the command queues and the shared checks. The
+   reference model keeps, for each line, the coherence order of its stores and
+   the latest value, and predicts for directed tests which stop answers a
+   request, with how many tokens, and which grant the L1 sees.
+
+Configurations
+--------------
+
+``CFG`` is a compile-time parameter, so each ring is its own test directory
+with its own configuration package.
+
+.. list-table::
+   :header-rows: 1
+
+   * - directory
+     - stops
+     - agents
+     - build
+   * - ``dv/top/one_agent``
+     - 4: agent 0, pass-through 1 and 3, memory stop 2 (home of every line)
+     - 1
+     - two rings, exclusive grant, 512 sets
+   * - ``dv/top/four_agents``
+     - 6: agents 0, 1, 3, 4, memory stops 2 and 5
+     - 4
+     - ``TstCfgSmall`` (16 sets, so evictions are frequent)
+   * - ``dv/top/full_ring``
+     - 16: memory stops 7 and 15, agents everywhere else
+     - 14
+     - ``TstCfgDefault``
+
+Running
+-------
+
+Each directory has ``files.f`` and ``tests.list``, and ``make test`` compiles
+the directory once per simulator and runs every line. A test is chosen with
+``+test=NAME`` and seeded with ``+seed=N``. ``+timeout=N`` sets the cycle
+watchdog (200,000 cycles unless given) and ``+trace`` prints every L1 channel
+handshake. A test prints ``TEST PASSED`` and calls ``$finish`` only when no
+check failed. Any failed check calls ``$error``, and the test ends with
+``$fatal``. An operation that does not complete within 20,000 cycles, or a
+ring that does not drain within 20,000 cycles, also ends the test with
+``$fatal``.
+
+The Verilator runs start from a random state (``+verilator+rand+reset+2`` on
+every line of ``tests.list``, with the build made with ``--x-initial unique``).
+The other simulator starts from unknown values unless its command line in
+``tools/`` asks for a random start of ``tst_l2c``. Reset falls one time unit
+after time 0, so every asynchronous reset sees an edge whatever the start
+state, and the first clock edge comes with reset already asserted.
+
+Checks in every test
+--------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - where
+   * - Every load (each data grant and each L1 hit) returns the latest store
+       of its line in the reference model's order. A grant is checked when its
+       last beat is accepted.
+     - reference model
+   * - A store is performed only while its agent holds all 16 tokens and no
+       other L1 holds a copy.
+     - reference model, monitor
+   * - A load is served only while its agent holds at least one token, and a
+       unique grant only while it holds all 16.
+     - reference model, monitor
+   * - Per line, tokens at every stop plus tokens on the links equal 16 with
+       exactly one P. No stop holds fewer than 0 or more than 16 tokens, a
+       memory stop holds 0 or 16, a pass-through stop holds none.
+     - monitor
+   * - Message formats: a token message carries 1 to 15 tokens and no P, a
+       data message 1 to 16 tokens (P counts as one), dirty only with P, and
+       all 16 only with P. dest and fdest name a stop of the ring,
+       dest is an agent or the line's home memory stop, and the line travels
+       on its own ring.
+     - monitor
+   * - A request passes every stop but its source unchanged in the next cycle
+       and is removed at its source. A request is injected only by the agent
+       it names as source, for a line some L1 asked for.
+     - monitor
+   * - A return of all 16 tokens carries P and the line's latest value, and a
+       clean one equals the memory copy.
+     - memory stop model
+   * - L1 channel rules: a response carries the ID of an accepted request, its
+       beats are not interleaved, ``last`` marks exactly the final beat, a
+       dataless grant answers only an upgrade of a line the L1 still holds,
+       read-unique and upgrade are granted unique, read-shared is granted
+       unique only with the exclusive grant built in. No probe appears for a
+       line whose response is open.
+     - L1 model
+   * - While reset is asserted every ready output is low and every ring output
+       is invalid.
+     - L1 model, monitor
+   * - After the test the ring drains, stays empty for four revolutions (no
+       return survives) and ``ERR_STATUS`` of every agent reads 0. ``irq_o``
+       stays low unless the test expects an error.
+     - test
+
+Note that conservation follows from the way holdings are derived, so it
+checks the monitor itself. Faults in the design show up as a stop going below
+0 or above 16, a memory stop holding a partial count, a second P, a store
+without all 16 tokens, or a hang.
+
+Tests
+-----
+
+One agent (``dv/top/one_agent``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it does
+     - passes when
+   * - ``read_miss``
+     - A load of a line on each ring, then a second load.
+     - One GETS from the agent, one data message from the memory stop with P
+       and 16 tokens to the agent, nothing sent by the agent, the predicted
+       grant (unique with the exclusive grant), the agent then holds all 16,
+       and the second load hits in the L1.
+   * - ``write_miss``
+     - A store to a line on each ring, more hits, a writeback and a load.
+     - One GETM, the memory's answer with P and 16 tokens, a unique grant to
+       the read-unique, L1 hits after it, and the load after the writeback is
+       answered by the L2 without a second ring request.
+   * - ``hit_latency``
+     - Each kind of L2 hit with ``core_rsp_ready_i`` held high: read-shared
+       of a clean line, read-unique, and read-shared of a line the L1 wrote
+       back. The upgrade hit needs a second agent and is ``upgrade_hit``.
+     - The first beat is on ``core_rsp`` exactly 8 cycles after the request
+       was accepted, and the data is the latest value. The figures are
+       printed.
+   * - ``wb_order``
+     - A dirty line is written back and the same line is read at once, with
+       the writeback's second beat held back by 0 to 7 cycles. Then pairs of
+       writebacks, each followed by a read of its line.
+     - Every read sees the written data.
+   * - ``evict_clean``, ``evict_dirty``
+     - Nine lines of one set are read (or written), one more than the ways.
+     - Exactly one line goes home as one data message with P and 16 tokens,
+       with dirty matching the case, the L1 loses its copy, the holdings match
+       the model, the memory takes the latest value, and reading the victim
+       again brings it back from memory.
+   * - ``first_access``
+     - Reset is asserted four times with a load or store waiting, and released.
+     - The request is accepted in the first cycle ``core_req_ready_o`` is high
+       after the tag walk, and is served correctly.
+   * - ``reset_traffic``
+     - Random traffic with backpressure, reset asserted between clock edges at
+       a random point for 1 to 12 cycles, three times, then more traffic.
+     - Outputs obey the reset rule, and traffic after each reset passes every
+       check.
+   * - ``regs``
+     - Reads and writes of the register block, and the counters around one
+       miss and one hit.
+     - ``ID``, ``CONFIG`` and ``STOP_ID`` match the build, ``STATUS`` shows
+       the walk done, ``ERR_MASK`` reads back, an unmapped offset reads 0 with
+       ``apb_pslverr_o``, the hit and miss counters read 1 and clear to 0.
+   * - ``malformed``
+     - The memory stop places a token message with no tokens, a token message
+       with P and a data message with 20 tokens on the ring, then a masked
+       one.
+     - The first agent downstream removes each one, sets the matching
+       ``ERR_STATUS`` bit, ``ERR_CAPTURE`` and ``ERR_ADDR``, raises ``irq_o``
+       until the bit is cleared, and keeps ``irq_o`` low for the masked kind.
+       No later agent records the error.
+   * - ``random_1``, ``random_2``
+     - 1,500 random loads, stores and evictions over lines that crowd two sets,
+       with 25% backpressure on every L1 channel, on fixed seeds.
+     - Every check above holds and the system drains.
+
+Four agents (``dv/top/four_agents``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it does
+     - passes when
+   * - ``read_miss``
+     - As with one agent, on a ring with two memory stops.
+     - As with one agent.
+   * - ``upgrade``
+     - Agent 0 reads a line (all 16 tokens), agent 1 reads it (one token,
+       shared grant), then agent 1 stores.
+     - Agent 1 sends one GETM, agent 0 answers with P, its 15 tokens and the
+       line, agent 1's upgrade is granted unique, agent 1 ends with all 16 and
+       agent 0's L1 has no copy.
+   * - ``upgrade_hit``
+     - Agent 0 reads a line, agent 1 reads it, then agent 1 fills that set so
+       its one token goes back and ends at agent 0, whose L1 still has a
+       shared copy. Then agent 0 stores.
+     - The upgrade is answered without a ring request by one dataless beat,
+       granted unique, exactly 8 cycles after acceptance. The case is checked
+       first (agent 0 holds all 16 and its L1 a copy), and the test fails if
+       it could not be built.
+   * - ``sharing``
+     - Agent 0 stores, agents 1 and 2 read, agent 1 stores, agent 0 reads.
+     - Each read is answered by the holder with the line and one token, the
+       second writer gets P and 14 tokens from the old owner and one token
+       from the other reader, the holdings match the model after every step
+       and every load sees the latest store.
+   * - ``wb_then_snoop``
+     - Agent 0 writes a line back while agent 1 reads it, at 12 offsets.
+     - Agent 1 sees agent 0's store in every case.
+   * - ``reader_between``
+     - A writer's GETM is answered by memory while a reader between the memory
+       stop and the writer also asks, at 8 offsets.
+     - Both complete with the right values and the system drains.
+   * - ``opposite_writers``
+     - The tokens are spread over all four agents, then two agents on opposite
+       sides of the ring store in the same cycle (or one cycle apart).
+     - Both stores complete, and later loads see them in one order.
+   * - ``victim_crossing``
+     - An eviction of a line holding P is forced while another agent reads or
+       writes that line, at 16 offsets.
+     - Both complete with the right values and the tokens go where the
+       protocol sends them.
+   * - ``read_during_collect``
+     - Agent 1 stores to a line whose tokens are spread, and reads from two
+       agents arrive while it collects them, at 12 offsets.
+     - Every operation completes with the right value.
+   * - ``tokens_before_data``
+     - A writer whose token messages arrive before the data message from the
+       P holder.
+     - The store completes and the holdings match the model.
+   * - ``mshr_full``
+     - Agent 0 keeps 24 misses open while the other agents read and write
+       lines it holds every cycle.
+     - Every operation completes with the right value.
+   * - ``hit_vs_snoop``
+     - Agent 0 hits in its L2 on a line while agent 1's GETM for it passes, at
+       24 offsets.
+     - Every load and store sees the right value and no L1 keeps a copy that
+       a store has overtaken.
+   * - ``probe_then_plain``
+     - Agent 0 holds two lines on one ring, one with an L1 copy (its answer
+       needs a probe) and one without. Agent 1 reads both, the second 0 to 3
+       cycles after the first.
+     - Agent 0's answer for the line without a copy leaves within 6 cycles of
+       the request, whatever the probe does.
+   * - ``reset_traffic``, ``malformed``
+     - As with one agent.
+     - As with one agent.
+   * - ``random_1`` to ``random_3``
+     - 3,000 random loads, stores and evictions from all agents over lines
+       that crowd three sets of the 16-set caches, with 25% backpressure.
+     - Every check holds, including the drained-ring check, which catches a
+       return that never settles.
+
+Full ring (``dv/top/full_ring``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it does
+     - passes when
+   * - ``read_miss``, ``sharing``
+     - As on the four-agent ring.
+     - As on the four-agent ring.
+   * - ``all_writers``
+     - All 14 agents store to one line in the same cycle, the L1 models in
+       fixed-timing mode and the line at memory.
+     - The last store is performed within 400 cycles of the first request,
+       and every agent sends exactly one GETM.
+   * - ``snoop_latency``
+     - Agent 0 holds lines its L1 has written back, and the other agents read
+       them, first on an idle ring, then with every fourth data slot free,
+       then with every data slot loaded.
+     - Agent 0 answers within 6 cycles on the idle and on the 75% loaded
+       ring, and within 31 cycles at full load.
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - test
+     - how it is measured
+   * - An L2 hit returns its first beat 8 cycles after acceptance.
+     - ``one_agent/hit_latency``, ``four_agents/upgrade_hit``
+     - The L1 model notes the cycle of the request handshake and the first
+       cycle ``core_rsp_valid_o`` is high for that ID, with
+       ``core_rsp_ready_i`` held high.
+   * - A snoop answer leaves within 6 cycles at 75% ring occupancy.
+     - ``full_ring/snoop_latency``
+     - The monitor notes the cycle a request is on the holder's ring input and
+       the cycle the holder's answer to that source is on its ring output.
+       The memory stops keep every data slot whose number is not a multiple
+       of 4 loaded with lines going home to the other memory stop, so one slot
+       in four passes the holder free. The holder's L1 has no copy, so no
+       probe is needed.
+   * - The same answer leaves within 32 cycles at full load.
+     - ``full_ring/snoop_latency``
+     - As above with every data slot loaded. The memory stops refill a slot
+       they empty only when its want bit is clear, so the holder gets its
+       home slot.
+   * - 14 writers to one line finish within 400 cycles against the 60-cycle
+       memory.
+     - ``full_ring/all_writers``
+     - From the cycle the 14 stores are issued to the cycle the reference
+       model records the last of them.
+
+The snoop measurement loads the data subrings only, because a holder with P
+answers a read with data. Token-only answers under load are not measured.
+
+Cover points
+------------
+
+Each test prints one ``cover NAME COUNT`` line per cover point that it hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - counted by
+   * - ``request GETS``, ``request GETM``, ``request COLLECT``
+     - monitor, a request injected at its source
+   * - ``memory answer``, ``memory answer widened by a later request``
+     - monitor
+   * - ``everything handed on``, ``P and line handed on with some tokens``,
+       ``line and tokens without P``, ``token answer``
+     - monitor, an agent's answer by what it carries
+   * - ``answer with store-pending``, ``answer with fdest beyond dest``
+     - monitor
+   * - ``victim home with all tokens``, ``data message home``, ``tokens home``
+     - monitor, an agent's message to a memory stop
+   * - ``copy take``, ``return formed``
+     - monitor, a message that leaves a stop one token lighter or with dest
+       changed to the memory stop
+   * - ``home slot reserved``
+     - monitor, an agent sets a want bit
+   * - ``probe PROBE_INVALIDATE``, ``probe PROBE_DOWNGRADE``,
+       ``probe answered dirty``, ``probe answered from the writeback buffer``
+     - L1 model
+   * - ``read-shared granted unique``, ``read-shared granted shared``,
+       ``dataless upgrade grant``, ``upgrade answered with data``
+     - L1 model
+
+Protocol counterexample tests
+-----------------------------
+
+The protocol chapter (section Counterexample tests) gives each case on the
+16-stop ring. We run them on the four-agent ring, so the stations are mapped
+onto stops 0, 1, 3 and 4 with the same order along ring 0 and the same side of
+the home memory stop (2 for PA[7] = 0, 5 for PA[7] = 1). From outside the
+agent we cannot place an event in one exact cycle, so each test sweeps the
+offset between its stimuli over a range that contains the cycle of the case.
+Every test also runs the checks of every test, so a lost token, a stale load,
+a second P, an ``ERR_PRIO_RETURN`` or a hang fails it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stations and sequence here
+     - passes when
+   * - ``proto_two_stores``
+     - Stop 0 holds the line dirty, stops 1 and 4 store 0 to 2 cycles apart.
+       The answer for stop 4 passes stop 1 first.
+     - Both stores complete, and with both in one cycle the last store is
+       stop 4's and stop 4 ends with all 16 tokens.
+   * - ``proto_two_stores_memory``
+     - The same with the line at memory (home stop 5).
+     - As above.
+   * - ``proto_p_return_overtaken``
+     - Stop 4 holds a dirty line and is made to evict it, stop 3 reads it 0
+       to 11 cycles later, stop 0 has a free return buffer, home is stop 2.
+     - The read completes, and at least one offset sent the victim home with
+       all 16 tokens (otherwise the case was not built and the test fails).
+   * - ``proto_delayed_hand_on``
+     - With every data slot loaded, stop 0 stores a line from memory while
+       stop 4 reads it, and stops 1 and 3 read as soon as the store is done.
+     - Every read completes and stops 1, 3 and 4 each hold a token.
+   * - ``proto_few_token_reader``
+     - Stop 0 stores while stop 4 reads, leaving stop 0 with P and one more
+       token, then stop 0 is made to evict the line while stops 1 and 3 read.
+     - Every read completes.
+   * - ``proto_slot_mark``
+     - Needs one stop to leave reset a cycle before the others, which the
+       harness does not do.
+     - Not implemented. Home-slot reservation at full load is measured by
+       ``full_ring/snoop_latency``.
+   * - ``proto_writer_without_p``
+     - Stop 1 reads from memory with stop 3's read recorded and stores at
+       once, stop 3 stores after its read, stop 0 reads, swept over 8 offsets.
+     - Every request completes.
+   * - ``proto_no_copy_from_return``
+     - Stop 0 stores from memory with stop 3's read recorded, stop 1 reads
+       around the hand-on, swept over 12 offsets.
+     - Every request completes.
+   * - ``proto_token_forward_stale``
+     - Stops 0 and 1 read from memory together, stop 3 stores, swept over 12
+       offsets.
+     - Every request completes.
+   * - ``proto_request_behind_hand_on``
+     - With every data slot loaded, stop 0 reads with stop 3's read recorded
+       and stores at once, stop 1 reads in between.
+     - Every request completes, and stop 0's GETM leaves after its hand-on.
+   * - ``proto_take_in_inject_cycle``
+     - Memory's answer to stop 1 passes stop 0 while stop 0 sends its GETS,
+       swept over 16 offsets.
+     - Both reads complete.
+   * - ``proto_late_own_request``
+     - Stop 4 reads while memory's answer to stop 0 passes it, drops its copy
+       and reads again at once, swept over 16 offsets.
+     - Every read completes with the right value.
+   * - ``snoop_back_to_back``
+     - Stop 0 holds a line its L1 has written back, stops 1 and 3 store 0 to
+       3 cycles apart in both orders.
+     - Both stores complete and the holdings stay consistent.
+   * - ``snoop_fill_in_queue``
+     - Stop 1 stores while memory's answer fills stop 0, swept over 20
+       offsets.
+     - Both complete, and no token is duplicated.
+   * - ``snoop_victim_race``
+     - ``victim_crossing`` with stores only.
+     - As ``victim_crossing``.
+   * - ``core_fill_evict``
+     - Stop 0 misses on 12 lines of one set at once while stop 1 stores to
+       one of them.
+     - Every request completes and no token is lost.
+   * - ``core_snoop_same_way``
+     - ``hit_vs_snoop``, whose 24 offsets include -3 to 3 around the meeting.
+     - As ``hit_vs_snoop``.
+   * - ``snoop_lookup_evict``
+     - Stop 1 is made to evict its token of a line (a return towards stop 0)
+       while stop 0 is made to evict the same line.
+     - Every request completes and no token is lost.
+
+Design review findings
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - finding
+     - test
+   * - O1, a reader takes a P-carrying answer meant for a writer
+     - ``four_agents/reader_between``
+   * - O2, two writers on opposite sides split the tokens
+     - ``four_agents/opposite_writers``
+   * - L1, a request classified against victim and MSHR state that changes
+     - ``four_agents/victim_crossing``, ``four_agents/snoop_victim_race``,
+       ``four_agents/hit_vs_snoop``
+   * - L2, a core hit and a snoop decide in the same cycle
+     - ``four_agents/hit_vs_snoop``, ``four_agents/core_snoop_same_way``,
+       ``four_agents/core_fill_evict``
+   * - L3, returns that cannot be absorbed at once
+     - ``four_agents/random_1`` to ``random_3`` with the drained-ring check
+   * - L4, a P-carrying message that could become a return
+     - ``four_agents/proto_delayed_hand_on``, and the ``ERR_STATUS`` check at
+       the end of every test
+   * - L5, reservation marks and malformed messages that circulate
+     - ``one_agent/malformed``, ``four_agents/malformed``,
+       ``full_ring/snoop_latency`` at full load
+   * - L6 and B2, the full-load injection bound
+     - ``full_ring/snoop_latency`` at full load
+   * - L7, a snoop reads the array's older copy during a writeback
+     - ``four_agents/wb_then_snoop``, ``one_agent/wb_order``
+   * - B3, the 6-cycle snoop target at 75% occupancy
+     - ``full_ring/snoop_latency``
+   * - B4, a descriptor waiting for a probe blocks other lines
+     - ``four_agents/probe_then_plain``
+   * - B5, the response queue bound
+     - the design's own queue depth assertion in every random run
+   * - B6, hits starved by snoop updates
+     - not measured yet
+
+Not covered yet
+---------------
+
+The build without the exclusive grant and the one-ring build are not run at
+the top level. Snoop answers that need an L1 probe first and hits under snoop
+load have no measurement. Cover points are counted per test and are not merged
+across runs.

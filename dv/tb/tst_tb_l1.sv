@@ -1,0 +1,566 @@
+// L1 bus-functional model of one agent. Workers take load, store and evict
+// commands from the agent's queue, one at a time per line; one clocked process
+// drives and samples the five L1 channels, answers probes in order and
+// performs granted stores. Every load and store goes through the reference model.
+module tst_tb_l1 #(
+  parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
+  parameter type core_req_t = tst_pkg::core_req_t,
+  parameter type core_wb_t = tst_pkg::core_wb_t,
+  parameter type core_rsp_t = tst_pkg::core_rsp_t,
+  parameter type probe_t = tst_pkg::probe_t,
+  parameter type probe_rsp_t = tst_pkg::probe_rsp_t,
+  parameter int unsigned WORKERS = 4
+) (
+  input  logic              clk_i,
+  input  logic              rst_ni,
+  input  tst_pkg::stop_id_t stop_id_i,
+  output logic              core_req_valid_o,
+  input  logic              core_req_ready_i,
+  output core_req_t         core_req_o,
+  output logic              core_wb_valid_o,
+  input  logic              core_wb_ready_i,
+  output core_wb_t          core_wb_o,
+  input  logic              core_rsp_valid_i,
+  output logic              core_rsp_ready_o,
+  input  core_rsp_t         core_rsp_i,
+  input  logic              probe_valid_i,
+  output logic              probe_ready_o,
+  input  probe_t            probe_i,
+  output logic              probe_rsp_valid_o,
+  input  logic              probe_rsp_ready_i,
+  output probe_rsp_t        probe_rsp_o
+);
+
+  import tst_pkg::*;
+  import tst_tb_pkg::*;
+
+  localparam int unsigned Ids = 2 ** CoreIdBits;
+
+  typedef enum logic [1:0] {
+    L1_INVALID,
+    L1_SHARED,
+    L1_UNIQUE
+  } l1_state_e;
+
+  typedef struct {
+    bit used;
+    bit accepted;
+    bit seen;
+    bit done;
+    line_addr_t addr;
+    core_req_kind_e kind;
+    longint unsigned accept_cycle;
+    longint unsigned first_beat_cycle;
+    grant_e grant;
+    bit has_data;
+    int unsigned beats;
+    line_data_t data;
+  } entry_t;
+
+  typedef struct {
+    line_addr_t  addr;
+    probe_kind_e kind;
+  } probe_entry_t;
+
+  typedef struct {
+    line_addr_t addr;
+    longint unsigned when;
+  } store_entry_t;
+
+  int unsigned stop;
+  int unsigned agent;
+  assign stop  = 32'(stop_id_i);
+  assign agent = 32'(stop_agent(32'(stop_id_i)));
+
+  // L1 contents
+  l1_state_e state[line_addr_t];
+  line_data_t contents[line_addr_t];
+  bit modified[line_addr_t];
+  bit busy[line_addr_t];
+  bit access_pending[line_addr_t];
+  bit wb_held[line_addr_t];
+  line_data_t wb_line[line_addr_t];
+  bit rsp_open[line_addr_t];
+
+  // Channel state
+  entry_t table_q[Ids];
+  int unsigned req_q[$];
+  line_addr_t wb_q[$];
+  probe_entry_t probe_q[$];
+  store_entry_t store_q[$];
+  int unsigned epoch;
+  int unsigned running;
+  bit wb_second_beat;
+  longint unsigned wb_beat_time;
+  bit probe_announced;
+  bit rsp_in_beat;
+  int unsigned rsp_current_id;
+  probe_rsp_t answer_beats[2];
+  int unsigned answer_count;
+  int unsigned answer_index;
+
+  function automatic l1_state_e state_of(line_addr_t addr);
+    return state.exists(addr) ? state[addr] : L1_INVALID;
+  endfunction
+
+  function automatic void install(line_addr_t addr, l1_state_e new_state, line_data_t value);
+    state[addr] = new_state;
+    contents[addr] = value;
+    modified[addr] = 1'b0;
+    env::l1_copy(stop, addr, 1'b1);
+  endfunction
+
+  function automatic void drop(line_addr_t addr);
+    state[addr] = L1_INVALID;
+    modified[addr] = 1'b0;
+    env::l1_copy(stop, addr, 1'b0);
+  endfunction
+
+  function automatic void perform_store(line_addr_t addr);
+    if (state_of(addr) != L1_UNIQUE) begin
+      env::fail($sformatf("L1 %0d: store to line %h without a unique copy", stop, addr));
+    end
+    contents[addr] = env::ref_store(stop, addr);
+    modified[addr] = 1'b1;
+  endfunction
+
+  function automatic void schedule_store(line_addr_t addr);
+    store_entry_t entry;
+    entry.addr = addr;
+    entry.when = now + 1;
+    if (!fixed_timing && env::chance(knob_store_delay)) entry.when += 64'(env::urange(4));
+    access_pending[addr] = 1'b1;
+    store_q.push_back(entry);
+  endfunction
+
+  // Last beat of a grant: install the line and check what the load sees
+  function automatic void complete(int unsigned id);
+    entry_t entry = table_q[id];
+    line_addr_t addr = entry.addr;
+    case (entry.kind)
+      CORE_READ_SHARED: begin
+        if (!entry.has_data) begin
+          env::fail($sformatf("L1 %0d: dataless answer to a read-shared, line %h", stop, addr));
+        end
+        if (entry.grant == GRANT_UNIQUE && !CFG.EXCLUSIVE_GRANT) begin
+          env::fail($sformatf(
+                    "L1 %0d: read-shared of line %h granted unique without the option", stop, addr
+                    ));
+        end
+        install(addr, entry.grant == GRANT_UNIQUE ? L1_UNIQUE : L1_SHARED, entry.data);
+        env::count_cover(
+            entry.grant == GRANT_UNIQUE ? "read-shared granted unique" :
+                   "read-shared granted shared");
+        env::ref_check_load(stop, addr, entry.data, entry.grant == GRANT_UNIQUE, "data grant");
+      end
+      default: begin
+        if (entry.grant != GRANT_UNIQUE) begin
+          env::fail($sformatf("L1 %0d: %s of line %h granted shared", stop, entry.kind.name(), addr
+                    ));
+        end
+        if (entry.has_data) begin
+          install(addr, L1_UNIQUE, entry.data);
+        end else if (entry.kind != CORE_UPGRADE) begin
+          env::fail($sformatf("L1 %0d: dataless answer to a read-unique, line %h", stop, addr));
+        end else if (state_of(addr) != L1_SHARED) begin
+          env::fail($sformatf(
+                    "L1 %0d: dataless upgrade of line %h after its copy was collected", stop, addr
+                    ));
+        end else begin
+          state[addr] = L1_UNIQUE;
+          env::count_cover("dataless upgrade grant");
+        end
+        if (entry.kind == CORE_UPGRADE && entry.has_data)
+          env::count_cover("upgrade answered with data");
+        env::ref_check_load(stop, addr, contents[addr], 1'b1, "unique grant");
+        schedule_store(addr);
+      end
+    endcase
+    table_q[id].done = 1'b1;
+  endfunction
+
+  // Probe answer, taken from the copy or from the writeback buffer
+  function automatic void prepare_answer(probe_entry_t probe);
+    line_addr_t addr = probe.addr;
+    bit had_copy = 1'b0;
+    bit dirty = 1'b0;
+    line_data_t value = '0;
+    env::count_cover({"probe ", probe.kind.name()});
+    if (wb_held.exists(addr)) begin
+      env::count_cover("probe answered from the writeback buffer");
+      had_copy = 1'b1;
+      dirty = 1'b1;
+      value = wb_line[addr];
+    end else if (state_of(addr) != L1_INVALID) begin
+      had_copy = 1'b1;
+      dirty = modified[addr];
+      value = contents[addr];
+      if (probe.kind == PROBE_INVALIDATE) begin
+        drop(addr);
+      end else begin
+        state[addr] = L1_SHARED;
+        modified[addr] = 1'b0;
+      end
+    end
+    if (dirty) env::count_cover("probe answered dirty");
+    answer_index = 0;
+    answer_count = dirty ? 2 : 1;
+    for (int beat = 0; beat < 2; beat++) begin
+      answer_beats[beat] = '0;
+      answer_beats[beat].had_copy = had_copy;
+      answer_beats[beat].dirty = dirty;
+      answer_beats[beat].last = !dirty || beat == 1;
+      answer_beats[beat].data = dirty ? value[beat*BeatBits+:BeatBits] : '0;
+    end
+  endfunction
+
+  function automatic void take_beat();
+    int unsigned id = 32'(core_rsp_i.id);
+    entry_t entry = table_q[id];
+    if (rsp_in_beat && id != rsp_current_id) begin
+      env::fail($sformatf(
+                "L1 %0d: response %0d interleaved with response %0d", stop, id, rsp_current_id));
+    end
+    if (!core_rsp_i.has_data) begin
+      if (!core_rsp_i.last || entry.beats != 0) begin
+        env::fail($sformatf(
+                  "L1 %0d: dataless beat of response %0d is not a lone last beat", stop, id));
+      end
+      table_q[id].has_data = 1'b0;
+      table_q[id].grant = core_rsp_i.grant;
+      rsp_in_beat = 1'b0;
+      rsp_open.delete(entry.addr);
+      complete(id);
+      return;
+    end
+    if (entry.beats >= BeatsPerLine || core_rsp_i.last != (entry.beats == BeatsPerLine - 1)) begin
+      env::fail(
+          $sformatf(
+          "L1 %0d: beat %0d of response %0d has last %0d", stop, entry.beats, id, core_rsp_i.last));
+    end
+    if (entry.beats != 0 && core_rsp_i.grant != entry.grant) begin
+      env::fail($sformatf("L1 %0d: grant changes between beats of response %0d", stop, id));
+    end
+    table_q[id].data[(entry.beats%BeatsPerLine)*BeatBits+:BeatBits] = core_rsp_i.data;
+    table_q[id].beats = entry.beats + 1;
+    table_q[id].grant = core_rsp_i.grant;
+    table_q[id].has_data = 1'b1;
+    rsp_in_beat = !core_rsp_i.last;
+    rsp_current_id = id;
+    if (core_rsp_i.last) begin
+      rsp_open.delete(entry.addr);
+      complete(id);
+    end
+  endfunction
+
+  // Handshake trace, with +trace
+  always @(posedge clk_i) begin
+    if (trace_l1 && rst_ni) begin
+      if (core_req_valid_o && core_req_ready_i) begin
+        $display("[%0d] L1 %0d: request %0d %s %h", now, stop, core_req_o.id,
+                 core_req_o.kind.name(), core_req_o.addr);
+      end
+      if (core_rsp_valid_i && core_rsp_ready_o) begin
+        $display("[%0d] L1 %0d: response %0d %s data %0d last %0d", now, stop, core_rsp_i.id,
+                 core_rsp_i.grant.name(), core_rsp_i.has_data, core_rsp_i.last);
+      end
+      if (core_wb_valid_o && core_wb_ready_i) begin
+        $display("[%0d] L1 %0d: writeback %h last %0d", now, stop, core_wb_o.addr, core_wb_o.last);
+      end
+      if (probe_valid_i && probe_ready_o) begin
+        $display("[%0d] L1 %0d: probe %s %h", now, stop, probe_i.kind.name(), probe_i.addr);
+      end
+      if (probe_rsp_valid_o && probe_rsp_ready_i) begin
+        $display("[%0d] L1 %0d: probe answer had %0d dirty %0d last %0d", now, stop,
+                 probe_rsp_o.had_copy, probe_rsp_o.dirty, probe_rsp_o.last);
+      end
+    end
+  end
+
+  // Channels
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      core_req_valid_o <= 1'b0;
+      core_req_o <= '0;
+      core_wb_valid_o <= 1'b0;
+      core_wb_o <= '0;
+      core_rsp_ready_o <= 1'b0;
+      probe_ready_o <= 1'b0;
+      probe_rsp_valid_o <= 1'b0;
+      probe_rsp_o <= '0;
+      epoch++;
+      running = 0;
+      state.delete();
+      contents.delete();
+      modified.delete();
+      busy.delete();
+      access_pending.delete();
+      wb_held.delete();
+      wb_line.delete();
+      rsp_open.delete();
+      for (int id = 0; id < Ids; id++) table_q[id].used = 1'b0;
+      req_q.delete();
+      wb_q.delete();
+      probe_q.delete();
+      store_q.delete();
+      wb_second_beat = 1'b0;
+      probe_announced = 1'b0;
+      rsp_in_beat = 1'b0;
+      answer_count = 0;
+      first_ready_cycle[stop] = 0;
+    end else begin
+      bit req_busy;
+      bit wb_busy;
+      bit answer_busy;
+      bit opened;
+
+      // Ready outputs of the L2 stay low in reset; note the first request slot after it
+      if (core_req_ready_i && first_ready_cycle[stop] == 0) first_ready_cycle[stop] = now;
+
+      // Requests
+      req_busy = core_req_valid_o;
+      if (core_req_valid_o && core_req_ready_i) begin
+        automatic int unsigned id = req_q.pop_front();
+        table_q[id].accepted = 1'b1;
+        table_q[id].accept_cycle = now;
+        l2_requests++;
+        req_busy = 1'b0;
+      end
+      if (!req_busy) begin
+        if (req_q.size() != 0 && (fixed_timing || !env::chance(knob_req_gap))) begin
+          core_req_t req;
+          req = '0;
+          req.id = core_id_t'(req_q[0]);
+          req.kind = table_q[req_q[0]].kind;
+          req.addr = table_q[req_q[0]].addr;
+          core_req_valid_o <= 1'b1;
+          core_req_o <= req;
+        end else begin
+          core_req_valid_o <= 1'b0;
+        end
+      end
+
+      // Responses: a first beat opens its line, the last closes it
+      opened = 1'b0;
+      if (core_rsp_valid_i && table_q[core_rsp_i.id].used && !table_q[core_rsp_i.id].seen) begin
+        table_q[core_rsp_i.id].seen = 1'b1;
+        table_q[core_rsp_i.id].first_beat_cycle = now;
+        opened = 1'b1;
+      end
+      if (core_rsp_valid_i && core_rsp_ready_o) begin
+        if (!table_q[core_rsp_i.id].used || !table_q[core_rsp_i.id].accepted) begin
+          env::fail($sformatf(
+                    "L1 %0d: response with id %0d that has no request", stop, core_rsp_i.id));
+        end else begin
+          take_beat();
+        end
+      end
+
+      // Probes: never while a response for the line is open
+      if (probe_valid_i && !probe_announced) begin
+        probe_announced = 1'b1;
+        probes_seen++;
+        if (rsp_open.exists(probe_i.addr)) begin
+          env::fail($sformatf(
+                    "L1 %0d: probe for line %h while its response is open", stop, probe_i.addr));
+        end
+      end
+      if (probe_valid_i && probe_ready_o) begin
+        probe_entry_t probe;
+        probe.addr = probe_i.addr;
+        probe.kind = probe_i.kind;
+        probe_q.push_back(probe);
+        probe_announced = 1'b0;
+      end
+      if (opened && !table_q[core_rsp_i.id].done) rsp_open[table_q[core_rsp_i.id].addr] = 1'b1;
+      core_rsp_ready_o <= fixed_timing || !env::chance(knob_rsp_stall);
+      probe_ready_o <= fixed_timing || !env::chance(knob_probe_stall);
+
+      // Granted stores, performed before any probe of their line is answered
+      for (int index = store_q.size() - 1; index >= 0; index--) begin
+        if (store_q[index].when <= now) begin
+          perform_store(store_q[index].addr);
+          access_pending.delete(store_q[index].addr);
+          store_q.delete(index);
+        end
+      end
+
+      // Probe answers, in probe order
+      answer_busy = probe_rsp_valid_o;
+      if (probe_rsp_valid_o && probe_rsp_ready_i) begin
+        answer_index++;
+        answer_busy = 1'b0;
+        if (answer_index == answer_count) begin
+          answer_count = 0;
+          void'(probe_q.pop_front());
+        end
+      end
+      if (!answer_busy) begin
+        if (answer_count == 0 && probe_q.size() != 0 && !access_pending.exists(
+                probe_q[0].addr
+            ) && (fixed_timing || !env::chance(
+                knob_probe_rsp_gap
+            ))) begin
+          prepare_answer(probe_q[0]);
+        end
+        if (answer_count != 0 && (fixed_timing || !env::chance(knob_probe_rsp_gap))) begin
+          probe_rsp_valid_o <= 1'b1;
+          probe_rsp_o <= answer_beats[answer_index];
+        end else begin
+          probe_rsp_valid_o <= 1'b0;
+        end
+      end
+
+      // Writebacks, two beats each
+      wb_busy = core_wb_valid_o;
+      if (core_wb_valid_o && core_wb_ready_i) begin
+        wb_busy = 1'b0;
+        if (wb_second_beat) begin
+          wb_held.delete(wb_q[0]);
+          wb_line.delete(wb_q[0]);
+          void'(wb_q.pop_front());
+          wb_second_beat = 1'b0;
+        end else begin
+          wb_second_beat = 1'b1;
+          wb_beat_time   = now + 64'(wb_hold_cycles);
+        end
+      end
+      if (!wb_busy) begin
+        if (wb_q.size() != 0 && (!wb_second_beat || now >= wb_beat_time) &&
+            (fixed_timing || !env::chance(
+                knob_wb_gap
+            ))) begin
+          core_wb_t beat;
+          beat = '0;
+          beat.addr = wb_q[0];
+          beat.last = wb_second_beat;
+          beat.data = wb_line[wb_q[0]][(wb_second_beat?BeatBits : 0)+:BeatBits];
+          core_wb_valid_o <= 1'b1;
+          core_wb_o <= beat;
+        end else begin
+          core_wb_valid_o <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // L2 ready outputs are low while reset is asserted
+  always @(posedge clk_i) begin
+    if (!rst_ni && (core_req_ready_i || core_wb_ready_i || probe_rsp_ready_i)) begin
+      env::fail($sformatf("agent at stop %0d: ready output high during reset", stop));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Workers
+  // ---------------------------------------------------------------------------
+  task automatic wait_cycle(int unsigned my_epoch, output bit aborted);
+    @(posedge clk_i);
+    aborted = epoch != my_epoch || !rst_ni;
+  endtask
+
+  task automatic send(int unsigned ticket, core_req_kind_e kind, line_addr_t addr,
+                      int unsigned my_epoch, output bit aborted);
+    int id = -1;
+    aborted = 1'b0;
+    while (id < 0) begin
+      for (int candidate = 0; candidate < Ids; candidate++) begin
+        if (!table_q[candidate].used) begin
+          id = candidate;
+          break;
+        end
+      end
+      if (id < 0) begin
+        wait_cycle(my_epoch, aborted);
+        if (aborted) return;
+      end
+    end
+    table_q[id].used = 1'b1;
+    table_q[id].accepted = 1'b0;
+    table_q[id].seen = 1'b0;
+    table_q[id].done = 1'b0;
+    table_q[id].addr = addr;
+    table_q[id].kind = kind;
+    table_q[id].beats = 0;
+    table_q[id].has_data = 1'b0;
+    req_q.push_back(id);
+    results[ticket].sent = 1'b1;
+    results[ticket].kind = kind;
+    while (!table_q[id].done) begin
+      wait_cycle(my_epoch, aborted);
+      if (aborted) return;
+    end
+    results[ticket].grant = table_q[id].grant;
+    results[ticket].has_data = table_q[id].has_data;
+    results[ticket].accept_cycle = table_q[id].accept_cycle;
+    results[ticket].first_beat_cycle = table_q[id].first_beat_cycle;
+    table_q[id].used = 1'b0;
+  endtask
+
+  task automatic execute(cmd_t cmd, int unsigned my_epoch);
+    bit aborted = 1'b0;
+    line_addr_t addr = cmd.addr;
+    case (cmd.op)
+      OP_LOAD: begin
+        if (state_of(addr) != L1_INVALID) begin
+          env::ref_check_load(stop, addr, contents[addr], state_of(addr) == L1_UNIQUE, "L1 hit");
+          results[cmd.ticket].l1_hit = 1'b1;
+          l1_hits++;
+        end else begin
+          send(cmd.ticket, CORE_READ_SHARED, addr, my_epoch, aborted);
+        end
+      end
+      OP_STORE: begin
+        if (state_of(addr) == L1_UNIQUE) begin
+          perform_store(addr);
+          results[cmd.ticket].l1_hit = 1'b1;
+          l1_hits++;
+        end else begin
+          send(cmd.ticket, state_of(addr) == L1_SHARED ? CORE_UPGRADE : CORE_READ_UNIQUE, addr,
+               my_epoch, aborted);
+          while (!aborted && access_pending.exists(addr)) wait_cycle(my_epoch, aborted);
+        end
+      end
+      default: begin
+        if (state_of(addr) == L1_UNIQUE && modified[addr]) begin
+          wb_held[addr] = 1'b1;
+          wb_line[addr] = contents[addr];
+          drop(addr);
+          wb_q.push_back(addr);
+          while (!aborted && wb_held.exists(addr)) wait_cycle(my_epoch, aborted);
+        end else if (state_of(addr) != L1_INVALID) begin
+          drop(addr);
+        end
+      end
+    endcase
+    if (!aborted) env::finish_ticket(cmd.ticket, 1'b0);
+  endtask
+
+  // Dispatch: one job per command, at most one per line and WORKERS in all
+
+  initial begin
+    running = 0;
+    forever begin
+      @(posedge clk_i);
+      while (rst_ni && running < WORKERS && cmd_q[agent].size() != 0 && !busy.exists(
+          cmd_q[agent][0].addr
+      )) begin
+        automatic cmd_t next = cmd_q[agent].pop_front();
+        busy[next.addr] = 1'b1;
+        running++;
+        fork
+          automatic cmd_t job = next;
+          automatic int unsigned job_epoch = epoch;
+          begin
+            execute(job, job_epoch);
+            if (epoch == job_epoch) begin
+              busy.delete(job.addr);
+              running--;
+            end
+          end
+        join_none
+      end
+    end
+  end
+
+endmodule

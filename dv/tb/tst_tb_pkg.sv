@@ -1,0 +1,771 @@
+// Shared state of the top-level testbench
+package tst_tb_pkg;
+
+  import tst_pkg::*;
+
+  localparam tst_cfg_t Cfg = tst_tb_cfg_pkg::Cfg;
+  localparam int unsigned NumStops = Cfg.NUM_STOPS;
+  localparam int unsigned MaxStops = 16;
+  localparam logic [MaxStops-1:0] AgentMask = tst_tb_cfg_pkg::AgentMask;
+  localparam int unsigned MemLatency = 60;
+  localparam int unsigned WordsPerLine = LineBits / 64;
+  localparam int unsigned HitLatency = 8;
+
+  typedef logic [StopBits+LineAddrBits-1:0] key_t;
+
+  // ---------------------------------------------------------------------------
+  // Ring positions
+  // ---------------------------------------------------------------------------
+  typedef enum int {
+    STOP_PASS,
+    STOP_AGENT,
+    STOP_MEM
+  } stop_kind_e;
+
+  function automatic stop_kind_e stop_kind(int unsigned stop);
+    if (AgentMask[stop]) return STOP_AGENT;
+    if (stop == int'(Cfg.MEM_STOP_ID[0]) || stop == int'(Cfg.MEM_STOP_ID[1])) return STOP_MEM;
+    return STOP_PASS;
+  endfunction
+
+  function automatic int unsigned num_agents();
+    int unsigned count = 0;
+    for (int unsigned stop = 0; stop < NumStops; stop++) begin
+      if (AgentMask[stop]) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic int unsigned agent_stop(int unsigned agent);
+    int unsigned count = 0;
+    for (int unsigned stop = 0; stop < NumStops; stop++) begin
+      if (AgentMask[stop]) begin
+        if (count == agent) return stop;
+        count++;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic int stop_agent(int unsigned stop);
+    int count = 0;
+    for (int unsigned index = 0; index < stop; index++) begin
+      if (AgentMask[index]) count++;
+    end
+    return AgentMask[stop] ? count : -1;
+  endfunction
+
+  function automatic int unsigned home_stop(line_addr_t addr);
+    return int'(line_home(Cfg, addr));
+  endfunction
+
+  function automatic int unsigned ring_of(line_addr_t addr);
+    return int'(line_ring(Cfg, addr));
+  endfunction
+
+  // Hops from one stop to another on a line's ring
+  function automatic int unsigned hops(int unsigned ring, int unsigned from, int unsigned to);
+    return ring != 0 ? (from + NumStops - to) % NumStops : (to + NumStops - from) % NumStops;
+  endfunction
+
+  function automatic key_t key(int unsigned stop, line_addr_t addr);
+    return {stop_id_t'(stop), addr};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Types
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    bit hit;
+    ring_req_kind_e kind;
+    int responder;
+    int unsigned tokens;
+    bit prio;
+    grant_e grant;
+  } pred_t;
+
+  typedef enum int {
+    EV_REQ,
+    EV_TOK,
+    EV_DATA,
+    EV_TAKE
+  } ev_kind_e;
+
+  typedef struct {
+    longint unsigned cycle;
+    int unsigned ring;
+    int unsigned stop;
+    ev_kind_e kind;
+    ring_req_kind_e req_kind;
+    line_addr_t addr;
+    int tokens;
+    bit prio;
+    bit dirty;
+    bit store_pending;
+    int unsigned dest;
+    int unsigned fdest;
+  } event_t;
+
+  typedef enum int {
+    OP_LOAD,
+    OP_STORE,
+    OP_EVICT
+  } op_e;
+
+  typedef struct {
+    int unsigned ticket;
+    op_e op;
+    line_addr_t addr;
+  } cmd_t;
+
+  typedef struct {
+    bit done;
+    bit aborted;
+    bit l1_hit;
+    bit sent;
+    core_req_kind_e kind;
+    grant_e grant;
+    bit has_data;
+    longint unsigned accept_cycle;
+    longint unsigned first_beat_cycle;
+    longint unsigned done_cycle;
+  } result_t;
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+  int unsigned errors;
+  longint unsigned now;
+  longint unsigned rng;
+
+  // Reference model: per-line coherence order of stores and the latest value
+  line_data_t ref_latest[line_addr_t];
+  int unsigned ref_count[line_addr_t];
+  int unsigned ref_position[int unsigned];
+  int unsigned store_seq;
+  bit [MaxStops-1:0] l1_copies[line_addr_t];
+  int unsigned ref_loads;
+  int unsigned ref_stores;
+  longint unsigned last_store_cycle;
+  int unsigned ref_writer[line_addr_t];
+
+  // Token holdings seen by the ring monitor, and the ones the model predicts
+  int mon_tokens[key_t];
+  bit mon_prio_bit[key_t];
+  int pred_tokens[key_t];
+  bit pred_prio_bit[key_t];
+
+  // Injections and takes seen by the ring monitor
+  event_t events[$];
+
+  // L1 commands and their results
+  cmd_t cmd_q[MaxStops][$];
+  result_t results[int unsigned];
+  int unsigned next_ticket;
+  int unsigned open_tickets;
+  bit touched[line_addr_t];
+  bit poison[line_addr_t];
+
+  // L1 timing knobs, percent of cycles
+  int unsigned knob_req_gap;
+  int unsigned knob_wb_gap;
+  int unsigned knob_rsp_stall;
+  int unsigned knob_probe_stall;
+  int unsigned knob_probe_rsp_gap;
+  int unsigned knob_store_delay;
+  int unsigned wb_hold_cycles;
+  bit fixed_timing;
+  bit trace_l1;
+
+  // Statistics
+  longint unsigned first_ready_cycle[MaxStops];
+  int unsigned probes_seen;
+  int unsigned l1_hits;
+  int unsigned l2_requests;
+  int unsigned snoop_latency_count;
+  int unsigned snoop_latency_max;
+  int unsigned snoop_latency_hist[64];
+  int unsigned snoop_latency_of[line_addr_t];
+
+  // Messages a test places on the ring from a memory stop, and the memory's backlog
+  ring_tok_t inject_tok_q[MaxStops][$];
+  ring_data_t inject_data_q[MaxStops][$];
+  int unsigned mem_backlog[MaxStops];
+
+  // Background load on the data subrings: the memory stops send each other
+  // lines of their own, homed at the receiver, with all 16 tokens, in every
+  // slot whose number is not a multiple of filler_free_every
+  bit filler_on;
+  int unsigned filler_free_every;
+  line_addr_t filler_line[2][2];
+
+  // Cover points: hits per named event
+  int unsigned cover_count[string];
+
+  // Ring activity and the drained-system check
+  longint unsigned last_ring_activity;
+  bit expect_quiet;
+
+  // ---------------------------------------------------------------------------
+  // Checks and models. Static methods keep one copy of each body in the build.
+  // ---------------------------------------------------------------------------
+  class env;
+
+    static function void fail(string msg);
+      errors++;
+      $error("[%0d] %s", now, msg);
+    endfunction
+
+    static function void count_cover(string name);
+      cover_count[name] = cover_count.exists(name) ? cover_count[name] + 1 : 1;
+    endfunction
+
+    static function void report_cover();
+      foreach (cover_count[name]) $display("cover %s %0d", name, cover_count[name]);
+    endfunction
+
+    // Random numbers, the same sequence in every simulator for one seed
+    static function void seed(int unsigned value);
+      rng = 64'h9e37_79b9_7f4a_7c15 ^ {32'h5bd1_e995, value};
+    endfunction
+
+    static function int unsigned rand32();
+      rng ^= rng << 13;
+      rng ^= rng >> 7;
+      rng ^= rng << 17;
+      return rng[31:0] ^ rng[63:32];
+    endfunction
+
+    static function int unsigned urange(int unsigned n);
+      return (n == 0) ? 0 : rand32() % n;
+    endfunction
+
+    static function bit chance(int unsigned percent);
+      return urange(100) < percent;
+    endfunction
+
+    // Every 64-bit word of a value names its position, the line and the store
+    static function line_data_t line_value(line_addr_t addr, int unsigned seq);
+      line_data_t value;
+      for (int unsigned word = 0; word < WordsPerLine; word++) begin
+        value[word*64+:64] = {4'(word), 28'(addr), seq};
+      end
+      return value;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Reference model
+    // -------------------------------------------------------------------------
+    static function line_data_t ref_value(line_addr_t addr);
+      if (ref_latest.exists(addr)) return ref_latest[addr];
+      return line_value(addr, 0);
+    endfunction
+
+    static function int unsigned ref_stores_of(line_addr_t addr);
+      return ref_count.exists(addr) ? ref_count[addr] : 0;
+    endfunction
+
+    static function void l1_copy(int unsigned stop, line_addr_t addr, bit present);
+      bit [MaxStops-1:0] copies = l1_copies.exists(addr) ? l1_copies[addr] : '0;
+      copies[stop] = present;
+      l1_copies[addr] = copies;
+    endfunction
+
+    static function bit has_l1_copy(int unsigned stop, line_addr_t addr);
+      return l1_copies.exists(addr) && l1_copies[addr][stop];
+    endfunction
+
+    static function string describe_value(line_addr_t addr, line_data_t value);
+      int unsigned seq = value[31:0];
+      if (value != line_value(addr, seq)) return $sformatf("a corrupt value (seq field %0d)", seq);
+      if (seq == 0) return "the initial value";
+      if (!ref_position.exists(seq)) return $sformatf("store %0d, unknown to the model", seq);
+      return $sformatf(
+          "store %0d, number %0d of %0d in this line's order",
+          seq,
+          ref_position[seq] + 1,
+          ref_stores_of(
+              addr
+          )
+      );
+    endfunction
+
+    // Single writer: the agent holds all 16 tokens and no other L1 has a copy
+    static function line_data_t ref_store(int unsigned stop, line_addr_t addr);
+      bit [MaxStops-1:0] others;
+      line_data_t value;
+      if (mon_hold(stop, addr) != TokensPerLine) begin
+        fail($sformatf(
+             "store by stop %0d to line %h while it holds %0d tokens",
+             stop,
+             addr,
+             mon_hold(
+                 stop, addr
+             )
+             ));
+      end
+      others = l1_copies.exists(addr) ? l1_copies[addr] : '0;
+      others[stop] = 1'b0;
+      if (others != '0) begin
+        fail($sformatf(
+             "store by stop %0d to line %h while L1 copies remain at %b", stop, addr, others));
+      end
+      store_seq++;
+      value = line_value(addr, store_seq);
+      ref_position[store_seq] = ref_stores_of(addr);
+      ref_count[addr] = ref_stores_of(addr) + 1;
+      ref_latest[addr] = value;
+      ref_writer[addr] = stop;
+      ref_stores++;
+      last_store_cycle = now;
+      return value;
+    endfunction
+
+    // Every load sees the latest store in its line's order
+    static function void ref_check_load(int unsigned stop, line_addr_t addr, line_data_t value,
+                                        bit unique_copy, string how);
+      int held = mon_hold(stop, addr);
+      ref_loads++;
+      if (held == 0 || (unique_copy && held != TokensPerLine)) begin
+        fail($sformatf(
+             "%s at stop %0d, line %h, while the agent holds %0d tokens", how, stop, addr, held));
+      end
+      if (value != ref_value(addr)) begin
+        fail($sformatf(
+             "%s at stop %0d, line %h: saw %s, expected %s",
+             how,
+             stop,
+             addr,
+             describe_value(
+                 addr, value
+             ),
+             describe_value(
+                 addr, ref_value(addr)
+             )
+             ));
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Holdings seen by the monitor and predicted by the model
+    // -------------------------------------------------------------------------
+    static function int mon_hold(int unsigned stop, line_addr_t addr);
+      key_t index = key(stop, addr);
+      if (mon_tokens.exists(index)) return mon_tokens[index];
+      return (stop_kind(stop) == STOP_MEM && home_stop(addr) == stop) ? int'(TokensPerLine) : 0;
+    endfunction
+
+    static function bit mon_prio(int unsigned stop, line_addr_t addr);
+      key_t index = key(stop, addr);
+      if (mon_prio_bit.exists(index)) return mon_prio_bit[index];
+      return stop_kind(stop) == STOP_MEM && home_stop(addr) == stop;
+    endfunction
+
+    static function int pred_hold(int unsigned stop, line_addr_t addr);
+      key_t index = key(stop, addr);
+      if (pred_tokens.exists(index)) return pred_tokens[index];
+      return (stop_kind(stop) == STOP_MEM && home_stop(addr) == stop) ? int'(TokensPerLine) : 0;
+    endfunction
+
+    static function bit pred_prio(int unsigned stop, line_addr_t addr);
+      key_t index = key(stop, addr);
+      if (pred_prio_bit.exists(index)) return pred_prio_bit[index];
+      return stop_kind(stop) == STOP_MEM && home_stop(addr) == stop;
+    endfunction
+
+    static function void pred_set(int unsigned stop, line_addr_t addr, int tokens, bit prio);
+      pred_tokens[key(stop, addr)]   = tokens;
+      pred_prio_bit[key(stop, addr)] = prio;
+    endfunction
+
+    static function int pred_prio_holder(line_addr_t addr);
+      for (int unsigned stop = 0; stop < NumStops; stop++) begin
+        if (pred_prio(stop, addr)) return stop;
+      end
+      return -1;
+    endfunction
+
+    // A read-shared reaching the L2 of this stop, with no other request in flight
+    static function pred_t pred_read(int unsigned stop, line_addr_t addr);
+      pred_t result;
+      int holder = pred_prio_holder(addr);
+      int held = pred_hold(stop, addr);
+      result.kind = REQ_GETS;
+      result.responder = -1;
+      result.tokens = 0;
+      result.prio = 1'b0;
+      result.hit = held > 0;
+      if (!result.hit && holder >= 0) begin
+        int holder_tokens = pred_hold(holder, addr);
+        result.responder = holder;
+        if (stop_kind(holder) == STOP_MEM || holder_tokens == 1) begin
+          result.tokens = holder_tokens;
+          result.prio   = 1'b1;
+          pred_set(holder, addr, 0, 1'b0);
+          pred_set(stop, addr, holder_tokens, 1'b1);
+        end else begin
+          result.tokens = 1;
+          pred_set(holder, addr, holder_tokens - 1, 1'b1);
+          pred_set(stop, addr, 1, 1'b0);
+        end
+      end
+      held = pred_hold(stop, addr);
+      result.grant = (held == TokensPerLine && Cfg.EXCLUSIVE_GRANT) ? GRANT_UNIQUE : GRANT_SHARED;
+      return result;
+    endfunction
+
+    // A read-unique or upgrade reaching the L2 of this stop
+    static function pred_t pred_write(int unsigned stop, line_addr_t addr);
+      pred_t result;
+      result.kind = REQ_GETM;
+      result.responder = pred_prio_holder(addr);
+      result.tokens = TokensPerLine - pred_hold(stop, addr);
+      result.prio = !pred_prio(stop, addr);
+      result.hit = pred_hold(stop, addr) == TokensPerLine;
+      result.grant = GRANT_UNIQUE;
+      for (int unsigned other = 0; other < NumStops; other++) begin
+        if (other != stop) pred_set(other, addr, 0, 1'b0);
+      end
+      pred_set(stop, addr, TokensPerLine, 1'b1);
+      return result;
+    endfunction
+
+    // The L2 of this stop evicts the line with no other request in flight. A
+    // return without P ends at the first agent downstream that holds tokens.
+    static function pred_t pred_evict(int unsigned stop, line_addr_t addr);
+      pred_t result;
+      int held = pred_hold(stop, addr);
+      bit prio = pred_prio(stop, addr);
+      int unsigned at = stop;
+      result.hit = 1'b0;
+      result.grant = GRANT_SHARED;
+      result.tokens = held;
+      result.prio = prio;
+      result.kind = REQ_COLLECT;
+      result.responder = -1;
+      if (held == 0) return result;
+      if (held == TokensPerLine || prio) begin
+        for (int unsigned other = 0; other < NumStops; other++) pred_set(other, addr, 0, 1'b0);
+        pred_set(home_stop(addr), addr, TokensPerLine, 1'b1);
+        return result;
+      end
+      pred_set(stop, addr, 0, 1'b0);
+      for (int unsigned step = 1; step < NumStops; step++) begin
+        at = next_agent(at, ring_of(addr));
+        if (pred_hold(at, addr) > 0) begin
+          result.responder = at;
+          pred_set(at, addr, pred_hold(at, addr) + held, pred_prio(at, addr));
+          break;
+        end
+      end
+      return result;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Event log
+    // -------------------------------------------------------------------------
+    static function void log_event(int unsigned stop, int unsigned ring, ev_kind_e kind,
+                                   line_addr_t addr, ring_req_kind_e req_kind, int tokens, bit prio,
+                                   bit dirty, bit store_pending, int unsigned dest,
+                                   int unsigned fdest);
+      event_t record;
+      record.cycle = now;
+      record.ring = ring;
+      record.stop = stop;
+      record.kind = kind;
+      record.req_kind = req_kind;
+      record.addr = addr;
+      record.tokens = tokens;
+      record.prio = prio;
+      record.dirty = dirty;
+      record.store_pending = store_pending;
+      record.dest = dest;
+      record.fdest = fdest;
+      events.push_back(record);
+    endfunction
+
+    static function string describe_event(event_t record);
+      case (record.kind)
+        EV_REQ:
+        return $sformatf(
+            "%0d: stop %0d ring %0d sends %s %h",
+            record.cycle,
+            record.stop,
+            record.ring,
+            record.req_kind.name(),
+            record.addr
+        );
+        EV_TAKE:
+        return $sformatf(
+            "%0d: stop %0d takes %0d tokens%s of %h",
+            record.cycle,
+            record.stop,
+            record.tokens,
+            record.prio ? " with P" : "",
+            record.addr
+        );
+        default:
+        return $sformatf(
+            "%0d: stop %0d ring %0d sends %s %h tokens %0d%s%s%s dest %0d fdest %0d",
+            record.cycle,
+            record.stop,
+            record.ring,
+            record.kind == EV_TOK ? "TOK" : "DATA",
+            record.addr,
+            record.tokens,
+            record.prio ? " P" : "",
+            record.dirty ? " dirty" : "",
+            record.store_pending ? " sp" : "",
+            record.dest,
+            record.fdest
+        );
+      endcase
+    endfunction
+
+    static function void dump_events(line_addr_t addr);
+      foreach (events[index]) begin
+        if (events[index].addr == addr) $display("  %s", describe_event(events[index]));
+      end
+    endfunction
+
+    static function int count_requests(int stop, line_addr_t addr, ring_req_kind_e kind);
+      int count = 0;
+      foreach (events[index]) begin
+        if (events[index].kind == EV_REQ && (stop < 0 || events[index].stop == stop) &&
+            events[index].addr == addr && events[index].req_kind == kind) begin
+          count++;
+        end
+      end
+      return count;
+    endfunction
+
+    static function int count_requests_any(line_addr_t addr);
+      int count = 0;
+      foreach (events[index]) begin
+        if (events[index].kind == EV_REQ && events[index].addr == addr) count++;
+      end
+      return count;
+    endfunction
+
+    static function int count_sends(int unsigned stop, line_addr_t addr);
+      int count = 0;
+      foreach (events[index]) begin
+        if (events[index].kind inside {EV_TOK, EV_DATA} && events[index].stop == stop &&
+            events[index].addr == addr) begin
+          count++;
+        end
+      end
+      return count;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Expectations of the directed tests
+    // -------------------------------------------------------------------------
+    static function void check_pred(line_addr_t addr, string what);
+      bit bad = 1'b0;
+      for (int unsigned stop = 0; stop < NumStops; stop++) begin
+        if (mon_hold(
+                stop, addr
+            ) != pred_hold(
+                stop, addr
+            ) || mon_prio(
+                stop, addr
+            ) != pred_prio(
+                stop, addr
+            )) begin
+          bad = 1'b1;
+        end
+      end
+      if (bad) begin
+        fail($sformatf("%s: token holdings of line %h differ from the model", what, addr));
+        for (int unsigned stop = 0; stop < NumStops; stop++) begin
+          $display("  stop %0d: seen %0d%s, expected %0d%s", stop, mon_hold(stop, addr), mon_prio(
+                   stop, addr) ? " with P" : "", pred_hold(stop, addr), pred_prio(stop, addr
+                   ) ? " with P" : "");
+        end
+        dump_events(addr);
+      end
+    endfunction
+
+    // Exactly one message from one stop to another with the given tokens
+    static function void expect_send(int unsigned from, line_addr_t addr, int unsigned dest,
+                                     ev_kind_e kind, int tokens, bit prio, string what);
+      int found = 0;
+      foreach (events[index]) begin
+        if (events[index].kind == kind && events[index].stop == from &&
+            events[index].addr == addr && events[index].dest == dest &&
+            events[index].tokens == tokens && events[index].prio == prio) begin
+          found++;
+        end
+      end
+      if (found != 1) begin
+        fail($sformatf(
+             "%s: %0d %s messages from stop %0d to %0d with %0d tokens%s for line %h",
+             what,
+             found,
+             kind == EV_TOK ? "token" : "data",
+             from,
+             dest,
+             tokens,
+             prio ? " and P" : "",
+             addr
+             ));
+        dump_events(addr);
+      end
+    endfunction
+
+    static function void expect_no_send(int unsigned from, line_addr_t addr, string what);
+      if (count_sends(from, addr) != 0) begin
+        fail($sformatf("%s: stop %0d sent a message for line %h", what, from, addr));
+        dump_events(addr);
+      end
+    endfunction
+
+    static function void expect_requests(int unsigned stop, line_addr_t addr, ring_req_kind_e kind,
+                                         int count, string what);
+      if (count_requests(stop, addr, kind) != count || count_requests_any(addr) != count) begin
+        fail($sformatf(
+             "%s: expected %0d %s from stop %0d for line %h and no other request",
+             what,
+             count,
+             kind.name(),
+             stop,
+             addr
+             ));
+        dump_events(addr);
+      end
+    endfunction
+
+    static function void expect_result(result_t result, bit sent, core_req_kind_e kind,
+                                       grant_e grant, string what);
+      if (result.aborted) fail($sformatf("%s: aborted", what));
+      if (result.sent != sent) begin
+        fail($sformatf("%s: %s", what, sent ? "no L2 request was sent" : "L2 request sent"));
+      end
+      if (sent && (result.kind != kind || result.grant != grant)) begin
+        fail($sformatf(
+             "%s: %s granted %s, expected %s granted %s",
+             what,
+             result.kind.name(),
+             result.grant.name(),
+             kind.name(),
+             grant.name()
+             ));
+      end
+    endfunction
+
+    static function void expect_hit_latency(result_t result, string what);
+      int unsigned latency = int'(result.first_beat_cycle - result.accept_cycle);
+      $display("hit latency %s: %0d cycles", what, latency);
+      if (latency != HitLatency) begin
+        fail($sformatf(
+             "%s: first beat %0d cycles after acceptance, expected %0d", what, latency, HitLatency
+             ));
+      end
+    endfunction
+
+    static function void compare_reg(int unsigned stop, logic [11:0] offset, logic [31:0] data,
+                                     logic [31:0] mask, logic [31:0] expected, string what);
+      if ((data & mask) != (expected & mask)) begin
+        fail($sformatf(
+             "stop %0d %s (offset %h): read %h, expected %h under mask %h",
+             stop,
+             what,
+             offset,
+             data,
+             expected,
+             mask
+             ));
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Lines used by the tests
+    // -------------------------------------------------------------------------
+    static function line_addr_t line_at(int unsigned ring, int unsigned home, int unsigned index);
+      return line_addr_t'((longint'(index) << 2) | (longint'(home) << 1) |
+                          (Cfg.RING_COUNT == 2 ? longint'(ring) : 0));
+    endfunction
+
+    // A line of the given ring whose home is the given memory stop
+    static function line_addr_t line_homed(int unsigned ring, int unsigned mem_stop,
+                                           int unsigned index);
+      return line_at(ring, (int'(Cfg.MEM_STOP_ID[1]) == mem_stop) ? 1 : 0, index);
+    endfunction
+
+    static function line_addr_t same_set(line_addr_t base, int unsigned way);
+      return line_addr_t'(longint'(base) + longint'(way) * longint'(Cfg.SETS));
+    endfunction
+
+    static function int unsigned next_agent(int unsigned stop, int unsigned ring);
+      int unsigned at = stop;
+      for (int unsigned step = 0; step < NumStops; step++) begin
+        at = ring == 0 ? (at + 1) % NumStops : (at + NumStops - 1) % NumStops;
+        if (stop_kind(at) == STOP_AGENT) return at;
+      end
+      return 0;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // L1 commands
+    // -------------------------------------------------------------------------
+    static function int unsigned issue(int unsigned agent, op_e op, line_addr_t addr);
+      result_t fresh;
+      cmd_t cmd;
+      fresh.done = 1'b0;
+      fresh.aborted = 1'b0;
+      fresh.l1_hit = 1'b0;
+      fresh.sent = 1'b0;
+      fresh.kind = CORE_READ_SHARED;
+      fresh.grant = GRANT_SHARED;
+      fresh.has_data = 1'b0;
+      fresh.accept_cycle = 0;
+      fresh.first_beat_cycle = 0;
+      fresh.done_cycle = 0;
+      next_ticket++;
+      results[next_ticket] = fresh;
+      cmd.ticket = next_ticket;
+      cmd.op = op;
+      cmd.addr = addr;
+      cmd_q[agent].push_back(cmd);
+      touched[addr] = 1'b1;
+      open_tickets++;
+      return next_ticket;
+    endfunction
+
+    static function void finish_ticket(int unsigned ticket, bit aborted);
+      if (!results[ticket].done) open_tickets--;
+      results[ticket].done = 1'b1;
+      results[ticket].aborted = aborted;
+      results[ticket].done_cycle = now;
+    endfunction
+
+    static function void set_backpressure(int unsigned percent);
+      knob_req_gap = percent;
+      knob_wb_gap = percent;
+      knob_rsp_stall = percent;
+      knob_probe_stall = percent;
+      knob_probe_rsp_gap = percent;
+      knob_store_delay = percent;
+    endfunction
+
+    // Reset of every stop, the ring and the L1s together
+    static function void reset_state();
+      ref_latest.delete();
+      ref_count.delete();
+      ref_writer.delete();
+      l1_copies.delete();
+      mon_tokens.delete();
+      mon_prio_bit.delete();
+      pred_tokens.delete();
+      pred_prio_bit.delete();
+      events.delete();
+      foreach (cmd_q[agent]) cmd_q[agent].delete();
+      foreach (results[ticket]) begin
+        if (!results[ticket].done) finish_ticket(ticket, 1'b1);
+      end
+    endfunction
+
+  endclass
+
+endpackage
