@@ -244,9 +244,13 @@ Registers
 ---------
 
 The register block is an APB slave with 32-bit registers at word addresses.
-Accesses complete in one cycle (``apb_pready_o`` high in the access phase).
-An access to an unmapped address reads 0, writes nothing and sets
-``apb_pslverr_o``. The C header ``sw/tst_l2c_regs.h`` carries the same map.
+Accesses complete in one cycle (``apb_pready_o`` high in the access phase) and
+read data is sampled in the setup phase. ``apb_pready_o`` is low during reset
+and in the first cycle after it. An access to an unmapped or misaligned
+address reads 0, writes nothing and sets ``apb_pslverr_o``. Writes to
+read-only registers are ignored without an error, and ``COUNTER_CLEAR`` reads
+0. ``PENABLE`` may be shared with other slaves. The C header
+``sw/tst_l2c_regs.h`` carries the same map.
 
 .. list-table::
    :header-rows: 1
@@ -314,8 +318,9 @@ Error kinds:
      - raised when
    * - 0
      - ``ERR_TOKEN_COUNT``
-     - a token message with count 0 or above 16, or a data message above 16,
-       arrives; the message is removed
+     - a token message with count 0 or above 16, a data message above 16, or
+       a data message with neither tokens nor P arrives; the message is
+       removed
    * - 1
      - ``ERR_PRIO_ON_TOKEN_RING``
      - a token message with P set arrives; the message is removed
@@ -334,4 +339,8 @@ Error kinds:
      - the L1 breaks a rule of this page (a probe answer with no probe
        outstanding, a writeback beat sequence out of order)
 
-``irq_o`` is high while any ``ERR_STATUS`` bit is set and not masked.
+``irq_o`` is high while any ``ERR_STATUS`` bit is set and not masked. When
+several errors arrive in one cycle the capture registers keep the one from the
+lowest-numbered unit. A counter clear wins over event pulses in the same
+cycle, and a counter advances by the number of units pulsing it in a cycle.
+``ERR_CAPTURE`` and the address registers read 0 while not valid.

@@ -222,3 +222,36 @@ A request is judged against, in this order: an outstanding MSHR for the line
 An allocated MSHR that is not yet outstanding does not change the answer, but
 the snoop engine sends it a holder note with the line's new state so that the
 MSHR's copy of its own line's tokens stays exact until its request leaves.
+
+Timing contracts between units
+------------------------------
+
+The tag array returns a core read in the cycle after it was accepted, merged
+with the snoop writes presented in the cycle of the read. A core-side write
+accepted in cycle c is seen by core reads accepted from c + 1 and by snoop
+reads whose results appear from c + 2. A snoop read result never merges the
+core-side write accepted in the same cycle: every writer holds a line while it
+is in snoop stage 0 or 1, so that write cannot name the line looked up, and the
+merge would close a combinational loop from the snoop decision through the
+outbound queue's ready and the MSHR file's tag write back to the read result.
+Within one cycle a core-side write is older than that cycle's snoop writes, and
+a later snoop write to a way clears the tokens and prio of core-side writes
+still queued for it.
+
+The MSHR file offers its tag write together with its outbound push so that
+both are accepted in the same cycle, and may withdraw the pair when one side is
+not ready. Every other valid/ready channel holds its payload until accepted.
+
+The data array answers snoop reads, core reads and line loads two cycles after
+the request or grant, and signals a victim capture done two cycles after its
+grant. Its ports are closed in the first cycle after reset. Data reads see only
+accepted writes, so a snoop that needs data from a writeback still being
+accepted waits for the L1-present bit, which is cleared only after the data is
+in the array.
+
+Local order, as the protocol chapter finally states it, adds three holds to
+the busy-line rule: the outbound queue injects nothing for a line that has a
+request in stage 0 or 1, a return lookup takes a pipeline slot and is a busy
+line, and no local request for a line leaves while a data message for that line
+is queued at this stop. The last one needs the outbound queue to report queued
+data lines to the stop and is not built yet (see the README's known issues).
