@@ -458,10 +458,13 @@ module tst_core_hit_pipe #(
   logic port_free;
   logic port_taken;
 
-  function automatic logic line_in_port(line_addr_t addr);
-    return (orphan_q.valid && orphan_q.update.addr == addr) ||
-        (restore_q.valid && restore_q.update.addr == addr);
+  // Only the address of the held tag write is compared
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic line_in_port(orphan_t orphan, restore_t restore, line_addr_t addr);
+    return (orphan.valid && orphan.update.addr == addr) ||
+        (restore.valid && restore.update.addr == addr);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Stage 3: hazards seen in the commit cycle
   line_addr_t s3_addr;
@@ -519,9 +522,9 @@ module tst_core_hit_pipe #(
   ) || line_in_probe(
       probe_lines_i, s3_addr
   ) || line_in_port(
-      s3_addr
+      orphan_q, restore_q, s3_addr
   ) || (s3_way_check && line_in_port(
-      s3_q.victim.addr
+      orphan_q, restore_q, s3_q.victim.addr
   )) || (s3_way_check && (line_in_wb(
       wb_lines_i, s3_q.victim.addr
   ) || line_in_probe(

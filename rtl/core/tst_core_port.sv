@@ -239,6 +239,7 @@ module tst_core_port #(
     .probe_req_i        (probe_req_i),
     .busy_i             (busy_i),
     .victim_view_i      (victim_view_i),
+    .mshr_view_i        (mshr_view_i),
     .lookup_valid_o     (wb_lookup_valid),
     .lookup_addr_o      (wb_lookup_addr),
     .lookup_ready_i     (wb_lookup_ready),

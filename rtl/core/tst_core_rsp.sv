@@ -89,6 +89,7 @@ module tst_core_rsp #(
   select_e select;
   logic mshr_blocked;
   hit_line_t head;
+  logic head_valid;
 
   function automatic logic [PtrBits-1:0] next_ptr(logic [PtrBits-1:0] ptr);
     return (32'(ptr) == HIT_ENTRIES - 1) ? '0 : ptr + 1'b1;
@@ -126,7 +127,19 @@ module tst_core_rsp #(
 
   // Hit buffer
   assign push = line_meta_q.valid;
-  assign head = buffer_q[head_q];
+
+  // Select the head by decode because six entries leave two pointer values
+  // unused, and an indexed read there is undefined in synthesis
+  always_comb begin
+    head = '0;
+    head_valid = 1'b0;
+    for (int i = 0; i < HIT_ENTRIES; i++) begin
+      if (32'(head_q) == i) begin
+        head = buffer_q[i];
+        head_valid = buffer_valid_q[i];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (push) begin
@@ -167,7 +180,7 @@ module tst_core_rsp #(
       if (mshr_rsp_valid_i) begin
         select = SEL_MSHR;
       end
-    end else if (buffer_valid_q[head_q] &&
+    end else if (head_valid &&
                  !(32'(starve_q) >= STARVE_LIMIT && mshr_rsp_valid_i && !mshr_blocked)) begin
       select = SEL_HIT_FIRST;
     end else if (mshr_rsp_valid_i && !mshr_blocked) begin

@@ -25,6 +25,7 @@ module tst_core_wb #(
   input tst_pkg::probe_req_t [tst_pkg::Probers-1:0] probe_req_i,
   input tst_pkg::busy_line_t [tst_pkg::MaxRings-1:0][tst_pkg::SnoopStages-1:0] busy_i,
   input tst_pkg::victim_view_t [CFG.VICTIMS-1:0] victim_view_i,
+  input tst_pkg::mshr_view_t [CFG.MSHRS-1:0] mshr_view_i,
 
   output logic                               lookup_valid_o,
   output tst_pkg::line_addr_t                lookup_addr_o,
@@ -142,9 +143,26 @@ module tst_core_wb #(
   logic result_keep;
   way_idx_t result_way;
 
+  // An MSHR can answer the L1 before its tag write lands, so while an MSHR
+  // holds the line the L1 bit may not be set yet. The writeback is kept then
+  // and goes to the MSHR's way.
+  logic result_mshr;
+  way_idx_t result_mshr_way;
+
   always_comb begin
-    result_keep = 1'b0;
-    result_way  = '0;
+    result_mshr = 1'b0;
+    result_mshr_way = '0;
+    for (int m = 0; m < CFG.MSHRS; m++) begin
+      if (mshr_view_i[m].valid && mshr_view_i[m].addr == entry_q[lookup_idx_q].addr) begin
+        result_mshr = 1'b1;
+        result_mshr_way = mshr_view_i[m].way;
+      end
+    end
+  end
+
+  always_comb begin
+    result_keep = result_mshr;
+    result_way  = result_mshr_way;
     for (int w = 0; w < Ways; w++) begin
       way_owned[w] = tag_rd_ways_i[w].addr == entry_q[lookup_idx_q].addr &&
           tag_rd_ways_i[w].state.l1_present;
@@ -153,6 +171,29 @@ module tst_core_wb #(
       if (way_owned[w]) begin
         result_keep = 1'b1;
         result_way  = way_idx_t'(w);
+      end
+    end
+  end
+
+  // Lines an MSHR still holds. Its fill may not be in the array yet, so the
+  // first beat waits until the MSHR is gone or the line is probed. An MSHR
+  // probes only after its fill, and every probe of the line waits for our
+  // beats, so holding them then would deadlock.
+  logic [WB_ENTRIES-1:0] mshr_hold;
+  logic [WB_ENTRIES-1:0] line_probed;
+
+  always_comb begin
+    for (int i = 0; i < WB_ENTRIES; i++) begin
+      mshr_hold[i]   = 1'b0;
+      line_probed[i] = 1'b0;
+      for (int m = 0; m < CFG.MSHRS; m++) begin
+        mshr_hold[i] |= mshr_view_i[m].valid && mshr_view_i[m].addr == entry_q[i].addr;
+      end
+      for (int p = 0; p < Probers; p++) begin
+        line_probed[i] |= probe_req_valid_i[p] && probe_req_i[p].addr == entry_q[i].addr;
+      end
+      for (int p = 0; p < PROBE_ENTRIES; p++) begin
+        line_probed[i] |= probe_lines_i[p].valid && probe_lines_i[p].addr == entry_q[i].addr;
       end
     end
   end
@@ -169,7 +210,8 @@ module tst_core_wb #(
       wb_idx_t idx;
       idx = wb_idx_t'(head_q + wb_ptr_t'(i));
       if (32'(i) < 32'(count) && entry_q[idx].looked && entry_q[idx].keep &&
-          !(&entry_q[idx].written)) begin
+          !(&entry_q[idx].written) &&
+          ((|entry_q[idx].written) || !mshr_hold[idx] || line_probed[idx])) begin
         beat_found = 1'b1;
         beat_idx   = idx;
       end
@@ -225,6 +267,7 @@ module tst_core_wb #(
     for (int v = 0; v < CFG.VICTIMS; v++) begin
       done_blocked |= victim_view_i[v].valid && victim_view_i[v].addr == addr;
     end
+    done_blocked |= mshr_hold[done_idx];
   end
 
   // Once shown, the write stays until the tag array takes it
