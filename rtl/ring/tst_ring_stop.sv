@@ -1,10 +1,10 @@
 // Ring stop of one ring: one output register per subring and nothing that waits.
 // Every message that arrives is judged in its arrival cycle from registered
-// state only, and then either leaves through the output register in the next
-// cycle or is removed into a take, the return buffer, the error capture or, for
-// an own request, the MSHR file. Local messages fill empty or freed slots under
-// home-slot reservation, and a local request also waits while its line is in
-// the snoop pipeline.
+// state and this cycle's own request injection, and then either leaves through
+// the output register in the next cycle or is removed into a take, the return
+// buffer, the error capture or, for an own request, the MSHR file. Local
+// messages fill empty or freed slots under home-slot reservation, and a local
+// request also waits while its line is in the snoop pipeline.
 module tst_ring_stop #(
   parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
   parameter int unsigned RING = 0,
@@ -70,7 +70,10 @@ module tst_ring_stop #(
     end
   end
 
-  assign act = live_q && active_i;
+  // Everything that leaves the stop is also gated with the reset itself. A reset
+  // that is low from time zero has no falling edge, so in simulation the flops
+  // clear only at the first clock edge and hold their start values before it.
+  assign act = rst_ni && live_q && active_i;
 
   // ---------------------------------------------------------------------------
   // Request subring
@@ -180,6 +183,8 @@ module tst_ring_stop #(
     .enable_i     (act),
     .msg_i        (ring_tok_i),
     .mshr_view_i  (mshr_view_i),
+    .inject_i     (req_fire),
+    .inject_addr_i(req_inject_i.addr),
     .take_o       (tok_take),
     .copy_o       (tok_copy),
     .idx_o        (tok_idx),
@@ -223,6 +228,8 @@ module tst_ring_stop #(
     .enable_i     (act),
     .msg_i        (ring_data_i),
     .mshr_view_i  (mshr_view_i),
+    .inject_i     (req_fire),
+    .inject_addr_i(req_inject_i.addr),
     .take_o       (data_take),
     .copy_o       (data_copy),
     .idx_o        (data_idx),
@@ -388,21 +395,21 @@ module tst_ring_stop #(
 
   always_comb begin
     ring_req_o       = req_q;
-    ring_req_o.valid = req_bits_q.valid;
+    ring_req_o.valid = rst_ni && req_bits_q.valid;
     ring_req_o.want  = req_bits_q.want;
     ring_req_o.mark  = req_bits_q.mark;
   end
 
   always_comb begin
     ring_tok_o       = tok_q;
-    ring_tok_o.valid = tok_bits_q.valid;
+    ring_tok_o.valid = rst_ni && tok_bits_q.valid;
     ring_tok_o.want  = tok_bits_q.want;
     ring_tok_o.mark  = tok_bits_q.mark;
   end
 
   always_comb begin
     ring_data_o       = data_q;
-    ring_data_o.valid = data_bits_q.valid;
+    ring_data_o.valid = rst_ni && data_bits_q.valid;
     ring_data_o.want  = data_bits_q.want;
     ring_data_o.mark  = data_bits_q.mark;
   end
@@ -521,19 +528,36 @@ module tst_ring_stop #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) ret_o.valid |-> ret_room_i && !ret_o.prio)
   else $error("tst_ring_stop: return removed without room or with P");
 
+  // Takes go to a requestor: outstanding, or injecting its request now
   a_take_outstanding :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     take_data_o.valid |-> mshr_view_i[take_data_o.idx].valid
-                          && mshr_view_i[take_data_o.idx].outstanding
+                          && (mshr_view_i[take_data_o.idx].outstanding
+                              || (req_fire && req_inject_i.addr == ring_data_i.addr))
                           && mshr_view_i[take_data_o.idx].addr == ring_data_i.addr)
-  else $error("tst_ring_stop: data take for an MSHR that is not outstanding");
+  else $error("tst_ring_stop: data take for an MSHR that is not a requestor");
 
   a_tok_take_outstanding :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     take_tok_o.valid |-> mshr_view_i[take_tok_o.idx].valid
-                         && mshr_view_i[take_tok_o.idx].outstanding
+                         && (mshr_view_i[take_tok_o.idx].outstanding
+                             || (req_fire && req_inject_i.addr == ring_tok_i.addr))
                          && mshr_view_i[take_tok_o.idx].addr == ring_tok_i.addr)
-  else $error("tst_ring_stop: token take for an MSHR that is not outstanding");
+  else $error("tst_ring_stop: token take for an MSHR that is not a requestor");
+
+  // Only a requestor with P takes a token message
+  a_tok_take_needs_prio :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    take_tok_o.valid |-> mshr_view_i[take_tok_o.idx].take_all)
+  else $error("tst_ring_stop: token message taken by a requestor without P");
+
+  // Without P, a whole data take is P itself or a reader's own answer
+  a_data_take_rule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    take_data_o.valid && !take_data_o.copy && !mshr_view_i[take_data_o.idx].take_all
+    |-> ring_data_i.prio || (mshr_view_i[take_data_o.idx].kind == tst_pkg::REQ_GETS
+                             && ring_data_i.dest == stop_id_i && ring_data_i.fdest == stop_id_i))
+  else $error("tst_ring_stop: data message taken whole against the take rules");
 
   a_back_is_own :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

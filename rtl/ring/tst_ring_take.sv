@@ -1,10 +1,10 @@
 // Arrival decision for one token or data message at a stop.
-// The message is compared against every outstanding MSHR and against this
-// stop, and the first rule that applies wins: malformed removal, whole take,
-// P-return error, copy, return-buffer removal. A message that reaches its
-// fdest untaken also becomes a return here (dest and fdest set to the home
-// memory stop) and goes on. Everything is combinational from the message and
-// registered state.
+// The message is compared against every requestor, which is an outstanding MSHR
+// or the one whose request this stop injects in the same cycle, and the first
+// rule that applies wins: malformed removal, whole take, P-return error, copy,
+// return-buffer removal. A message that reaches its fdest untaken becomes a
+// return here and goes on. Everything is combinational from the message,
+// registered state and the stop's own injection decision.
 module tst_ring_take #(
   parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
   parameter bit DATA = 1'b0,
@@ -16,6 +16,8 @@ module tst_ring_take #(
   input  logic                                 enable_i,
   input  msg_t                                 msg_i,
   input  tst_pkg::mshr_view_t  [CFG.MSHRS-1:0] mshr_view_i,
+  input  logic                                 inject_i,
+  input  tst_pkg::line_addr_t                  inject_addr_i,
   output logic                                 take_o,
   output logic                                 copy_o,
   output tst_pkg::mshr_idx_t                   idx_o,
@@ -34,15 +36,18 @@ module tst_ring_take #(
   logic                             count_bad;
   logic                             prio_bad;
   logic                             malformed;
+  logic                             injecting;
   logic               [Entries-1:0] hit;
   logic                             hit_any;
   logic                             sel_take_all;
   logic                             sel_take_prio;
   logic                             sel_take_copy;
+  logic                             sel_gets;
   tst_pkg::mshr_idx_t               sel_idx;
   tst_pkg::stop_id_t                home;
   logic                             is_return;
   logic                             at_fdest;
+  logic                             to_self;
   logic                             whole;
   logic                             prio_return;
   logic                             copy;
@@ -60,10 +65,15 @@ module tst_ring_take #(
 
   assign malformed = live && (count_bad || prio_bad);
 
-  // MSHR compare
+  // Requestor compare
+  // The MSHR whose request goes out this cycle is not outstanding yet but
+  // already takes, so that a message passing beside its request is not lost.
+  assign injecting = inject_i && (inject_addr_i == msg_i.addr);
+
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) begin
-      hit[e] = live && mshr_view_i[e].valid && mshr_view_i[e].outstanding
+      hit[e] = live && mshr_view_i[e].valid
+               && (mshr_view_i[e].outstanding || injecting)
                && (mshr_view_i[e].addr == msg_i.addr);
     end
   end
@@ -73,11 +83,13 @@ module tst_ring_take #(
     sel_take_all  = 1'b0;
     sel_take_prio = 1'b0;
     sel_take_copy = 1'b0;
+    sel_gets      = 1'b0;
     sel_idx       = '0;
     for (int unsigned e = 0; e < Entries; e++) begin
       sel_take_all  = sel_take_all | (hit[e] & mshr_view_i[e].take_all);
       sel_take_prio = sel_take_prio | (hit[e] & mshr_view_i[e].take_prio);
       sel_take_copy = sel_take_copy | (hit[e] & mshr_view_i[e].take_copy);
+      sel_gets      = sel_gets | (hit[e] & (mshr_view_i[e].kind == tst_pkg::REQ_GETS));
       sel_idx       = sel_idx | ({tst_pkg::MshrIdxBits{hit[e]}} & tst_pkg::mshr_idx_t'(e));
     end
   end
@@ -88,9 +100,14 @@ module tst_ring_take #(
   assign home = tst_pkg::line_home(CFG, msg_i.addr);
   assign is_return = msg_i.dest == home;
   assign at_fdest = (msg_i.fdest == stop_id_i) && !is_return;
+  assign to_self = (msg_i.dest == stop_id_i) && (msg_i.fdest == stop_id_i);
 
   // Decision, first rule wins
-  assign whole = !malformed && hit_any && (sel_take_all || (DATA && msg_i.prio && sel_take_prio));
+  // A requestor without P takes a data message whole only when it carries P or,
+  // for a reader, when it ends here (the data-and-one-token answer).
+  assign whole = !malformed && hit_any
+                 && (sel_take_all
+                     || (DATA && sel_take_prio && (msg_i.prio || (sel_gets && to_self))));
   assign prio_return = live && !malformed && !whole && at_fdest && msg_i.prio;
 
   // A reader never copies from a return; the protocol model rules it out

@@ -345,12 +345,19 @@ module ring_bench #(
     ;
   endfunction
 
-  // Take, copy, return and error rules of one arriving message
-  function automatic verdict_t judge(int s, msg_view_t m, bit is_data, bit act);
+  // Take, copy, return and error rules of one arriving message. A requestor is
+  // an outstanding MSHR, or the MSHR whose request this stop injects in the
+  // same cycle (inject and inject_addr). In the view, take_all marks a
+  // requestor that holds P and take_prio one without P.
+  function automatic verdict_t judge(int s, msg_view_t m, bit is_data, bit act, bit inject,
+                                     line_addr_t inject_addr);
     verdict_t v;
     int       match;
     stop_id_t home;
     bit       at_fdest;
+    bit       holds_p;
+    bit       without_p;
+    bit       reader;
     v.kind = GO_NONE;
     v.idx = 0;
     v.error_kind = ERR_TOKEN_COUNT;
@@ -379,14 +386,26 @@ module ring_bench #(
 
     match = -1;
     for (int e = 0; e < entries; e++) begin
-      if (view[s][e].valid && view[s][e].outstanding && view[s][e].addr == m.addr) begin
+      if (view[s][e].valid && view[s][e].addr == m.addr
+          && (view[s][e].outstanding || (inject && inject_addr == m.addr))) begin
         match = e;
       end
     end
     home = line_home(CFG, m.addr);
     at_fdest = (int'(m.fdest) == s) && (m.dest != home);
+    holds_p = match >= 0 && view[s][match].take_all;
+    without_p = match >= 0 && view[s][match].take_prio;
+    reader = match >= 0 && view[s][match].kind == REQ_GETS;
 
-    if (match >= 0 && (view[s][match].take_all || (is_data && m.prio && view[s][match].take_prio)))
+    // Rule 1: a requestor with P takes everything, returns included
+    if (holds_p) begin
+      v.kind = GO_TAKE;
+      v.idx  = match;
+      return v;
+    end
+    // Rules 2 and 3: without P, a data message with P whole, and a reader also
+    // takes whole the data message whose dest and fdest both name this stop
+    if (without_p && is_data && (m.prio || (reader && int'(m.dest) == s && int'(m.fdest) == s)))
     begin
       v.kind = GO_TAKE;
       v.idx  = match;
@@ -530,8 +549,8 @@ module ring_bench #(
       hit("request held with a free slot");
 
     // Token and data messages
-    vt = judge(s, view_of_tok(ti), 0, act);
-    vd = judge(s, view_of_data(di), 1, act);
+    vt = judge(s, view_of_tok(ti), 0, act, fire[SubReq], req_msg[s].addr);
+    vd = judge(s, view_of_data(di), 1, act, fire[SubReq], req_msg[s].addr);
     data_ret = vd.return_candidate && room[s];
     tok_ret = vt.return_candidate && room[s] && !data_ret;
 
@@ -607,6 +626,25 @@ module ring_bench #(
     if (vt.kind == GO_TAKE) hit("token take");
     if (vd.kind == GO_TAKE && view[s][vd.idx].take_all) hit("data take_all");
     if (vd.kind == GO_TAKE && !view[s][vd.idx].take_all) hit("data take_prio");
+    if (vd.kind == GO_TAKE && !view[s][vd.idx].take_all && !di.prio) hit("reader takes own answer");
+    if ((vt.kind == GO_TAKE && !view[s][vt.idx].outstanding)
+        || ((vd.kind == GO_TAKE || vd.kind == GO_COPY) && !view[s][vd.idx].outstanding))
+      hit("take in injection cycle");
+    if (vd.kind != GO_TAKE && di.valid && act && !di.prio && int'(di.dest) == s
+        && int'(di.fdest) == s) begin
+      for (int e = 0; e < entries; e++) begin
+        if (view[s][e].valid && view[s][e].outstanding && view[s][e].addr == di.addr
+            && view[s][e].take_prio && view[s][e].kind != REQ_GETS)
+          hit("writer leaves answer without P");
+      end
+    end
+    if (vd.kind == GO_PASS && di.valid && act && di.prio) begin
+      for (int e = 0; e < entries; e++) begin
+        if (view[s][e].valid && !view[s][e].outstanding && view[s][e].addr == di.addr
+            && view[s][e].take_prio && !(fire[SubReq] && req_msg[s].addr == di.addr))
+          hit("no take before injection");
+      end
+    end
     if (vd.kind == GO_COPY) hit("data copy");
     if (vd.kind == GO_PASS && di.valid && act && vd.return_candidate
         && di.tokens >= 2 && !di.store_pending) begin
@@ -956,6 +994,7 @@ module ring_bench #(
     m.store_pending = chance(30);
     m.fdest = random_agent();
     m.dest = chance(25) ? line_home(CFG, addr) : stop_id_t'(rand_below(N));
+    if (chance(15)) m.dest = m.fdest;
     m.data = random_line();
     return m;
   endfunction
@@ -972,22 +1011,18 @@ module ring_bench #(
     v = '0;
     v.valid = chance(70);
     if (!v.valid) return v;
-    v.outstanding = chance(85);
+    v.outstanding = chance(75);
     v.kind = ring_req_kind_e'(rand_below(3));
     case (rand_below(
-        4
+        8
     ))
-      0: v.take_all = 1'b1;
-      1: v.take_prio = 1'b1;
-      2: begin
+      0, 1: v.take_all = 1'b1;
+      2, 3, 4: v.take_prio = 1'b1;
+      5, 6: begin
         v.take_prio = 1'b1;
-        v.take_copy = 1'b1;
+        v.take_copy = v.kind == REQ_GETS && v.outstanding;
       end
-      default: begin
-        v.take_all  = chance(30);
-        v.take_prio = chance(50);
-        v.take_copy = chance(50);
-      end
+      default: ;
     endcase
     for (int tries = 0; tries < 8; tries++) begin
       a = random_pool_line();
@@ -1529,6 +1564,77 @@ module ring_bench #(
     settle();
     d_view[b][9] = '0;
 
+    // A reader takes its own data-and-one-token answer whole, and a writer
+    // without P lets the same message become a return at its fdest
+    for (int writer = 0; writer < 2; writer++) begin
+      d_view[b][3] = directed_entry(line_b, 1'b0, 1'b1, 1'b0);
+      if (writer != 0) d_view[b][3].kind = REQ_GETM;
+      d_room[first_agent_after(b)] = 1'b1;
+      d_data[a] = on_line_data(line_b);
+      d_data[a].tokens = 5'd1;
+      d_data[a].prio = 1'b0;
+      d_data[a].dirty = 1'b0;
+      d_data[a].store_pending = 1'b0;
+      d_data[a].fdest = stop_id_t'(b);
+      d_data[a].dest = stop_id_t'(b);
+      send(a, SubData, sent);
+      wait_until(sent + hops(a, b));
+      if (writer == 0) begin
+        if (!(take_data[b].valid && !take_data[b].copy && take_data[b].tokens == 5'd1
+              && take_data[b].idx == 4'd3 && !ev[b].ret)) begin
+          fail("reader did not take its own answer whole");
+        end
+      end else if (take_data[b].valid || !ev[b].ret) begin
+        fail("writer without P took an answer without P");
+      end
+      settle();
+      d_view[b][3] = '0;
+      d_room[first_agent_after(b)] = 1'b0;
+    end
+
+    // A requestor takes from the cycle its request is injected, that cycle
+    // included: a P victim on its way home meets a reader whose GETS goes out
+    // in the arrival cycle, and in the second round one cycle after it
+    begin
+      int         sender;
+      int         taker;
+      int         home_stop;
+      int         arrive;
+      line_addr_t line_c;
+      sender = first;
+      taker = first_agent_after(sender);
+      home_stop = down(taker);
+      while (!is_mem(home_stop)) home_stop = down(home_stop);
+      line_c = make_line(int'(CFG.MEM_STOP_ID[1]) == home_stop);
+      for (int late = 0; late < 2; late++) begin
+        d_view[taker][7] = directed_entry(line_c, 1'b0, 1'b1, 1'b0);
+        d_view[taker][7].outstanding = 1'b0;
+        d_req[taker] = on_line_req(line_c);
+        d_data[sender] = on_line_data(line_c);
+        d_data[sender].tokens = 5'd16;
+        d_data[sender].prio = 1'b1;
+        d_data[sender].dest = stop_id_t'(home_stop);
+        d_data[sender].fdest = stop_id_t'(home_stop);
+        d_valid[sender][SubData] = 1'b1;
+        // The victim goes in next cycle; the request offer starts so that it
+        // goes in when the victim arrives, or one cycle later
+        arrive = cycle + 1 + hops(sender, taker);
+        wait_until(arrive - 1 + late);
+        d_valid[taker][SubReq] = 1'b1;
+        wait_until(arrive);
+        if (late == 0) begin
+          if (!(req_ready[taker] && take_data[taker].valid && take_data[taker].prio
+                && take_data[taker].tokens == 5'd16 && take_data[taker].idx == 4'd7)) begin
+            fail("victim not taken in the injection cycle");
+          end
+        end else if (req_ready[taker] || take_data[taker].valid) begin
+          fail("victim taken before the request was injected");
+        end
+        settle();
+        d_view[taker][7] = '0;
+      end
+    end
+
     // A P-carrying data message reaching its fdest untaken is an error
     d_data[a] = on_line_data(line_b);
     d_data[a].tokens = 5'd3;
@@ -1802,7 +1908,7 @@ module ring_bench #(
           for (int s = 0; s < stops; s++) begin
             own_line[s] = make_line(s[0]);
             for (int k = 0; k < 4; k++) req_line[s][k] = make_line(k[0]);
-            if (!is_mem(s)) d_view[s][s%M] = directed_entry(own_line[s], 1'b1, 1'b1, 1'b0);
+            if (!is_mem(s)) d_view[s][s%M] = directed_entry(own_line[s], 1'b1, 1'b0, 1'b0);
           end
           auto_drive = 1;
           reset_ring(3);
@@ -1838,6 +1944,10 @@ module ring_bench #(
               "token take",
               "data copy",
               "data take_prio",
+              "reader takes own answer",
+              "writer leaves answer without P",
+              "take in injection cycle",
+              "no take before injection",
               "data made return",
               "data return removed",
               "token return lost arbitration",
@@ -1877,7 +1987,10 @@ module ring_bench #(
               "filled own wanted slot",
               "skipped a wanted slot",
               "mark placed",
-              "no copy from a return"
+              "no copy from a return",
+              "reader takes own answer",
+              "writer leaves answer without P",
+              "take in injection cycle"
           };
           "stagger":
           need = '{"mark placed", "mark placed again", "request back", "token take", "data copy"};
