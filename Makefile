@@ -134,10 +134,9 @@ synth:
 
 # Mutants run for the units whose tests passed in the last make test, or for
 # the units named in MUTANT_UNITS. Each mutant builds its own model to run one
-# test, so its C++ is compiled at -O0, which took about half the CPU time of
-# the default for the ring stop testbench.
-MUTANT_COMPILE := $(VERILATOR_COMPILE) -MAKEFLAGS 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0'
-MUTANT_SIM := verilator "$(MUTANT_COMPILE)" "$(VERILATOR_RUN)" "$(VERILATOR_ERROR_RE)"
+# test, so they run in the second simulator, whose build takes about a second
+# where a Verilator build of a unit testbench takes minutes.
+MUTANT_SIM := $(SIM_NAME) "$(SIM_COMPILE)" "$(SIM_RUN)" "$(SIM_ERROR_RE)"
 
 mutants:
 	python3 dv/mutants/run_mutants.py --jobs $(JOBS) --sim $(MUTANT_SIM) \
