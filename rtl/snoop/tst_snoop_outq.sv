@@ -66,14 +66,17 @@ module tst_snoop_outq #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // The MSHR file pushes hand-ons and forwards, the evict unit victim messages;
-  // every victim message can still be changed by a passing request
+  // every victim message can still be changed by a passing request. Every
+  // message that reads the victim buffer releases its entry, a COLLECT's
+  // hand-on from the MSHR file included, because the evict unit waits for a
+  // release exactly then.
   function automatic desc_t from_unit(out_desc_t d, logic victim, logic open_valid,
                                       logic [tst_snoop_pkg::OpenIdxBits-1:0] open_idx);
     desc_t r;
     r                = '0;
     r.desc           = d;
     r.victim_wait    = (d.data_src == SRC_VICTIM);
-    r.victim_release = victim;
+    r.victim_release = d.data_src == SRC_VICTIM;
     r.turn           = victim && !d.prio;
     r.open_valid     = open_valid && (victim || mergeable(d));
     r.open_idx       = open_idx;
@@ -213,7 +216,7 @@ module tst_snoop_outq #(
   a_mshr_push_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     mshr_out_valid_i && !mshr_out_ready_o |=> mshr_out_valid_i && $stable(
-    mshr_out_i
+      mshr_out_i
   ))
   else $error("tst_snoop_outq: MSHR push withdrawn before it was taken");
 

@@ -74,21 +74,31 @@ module tst_snoop_pipe #(
   localparam logic [TokenBits:0] FullTokens = (TokenBits + 1)'(TokensPerLine);
 
   // Stage 0: request or return lookup
-  logic                     req_valid;
-  logic                     lookup_valid;
-  logic                     s0_valid;
-  line_addr_t               s0_addr;
+  logic                              req_valid;
+  logic                              lookup_valid;
+  logic                              s0_valid;
+  line_addr_t                        s0_addr;
 
-  logic       [  Mshrs-1:0] s0_out_hit;
-  logic       [  Mshrs-1:0] s0_alloc_hit;
-  logic       [Victims-1:0] s0_victim_hit;
-  mshr_idx_t                s0_out_idx;
-  mshr_idx_t                s0_alloc_idx;
+  logic          [        Mshrs-1:0] s0_out_hit;
+  logic          [        Mshrs-1:0] s0_alloc_hit;
+  logic          [      Victims-1:0] s0_victim_hit;
+  mshr_idx_t                         s0_out_idx;
+  mshr_idx_t                         s0_alloc_idx;
+
+  // Return entries padded to the index range, so a stray index reads an empty entry
+  return_entry_t [2**RetIdxBits-1:0] ret_padded;
+
+  always_comb begin
+    ret_padded = '0;
+    for (int unsigned i = 0; i < Returns; i++) begin
+      ret_padded[i] = ret_entries_i[i];
+    end
+  end
 
   assign req_valid          = snoop_req_i.valid && active_i && (snoop_req_i.source != stop_id_i);
   assign lookup_valid       = !req_valid && active_i && ret_head_valid_i;
   assign s0_valid           = req_valid || lookup_valid;
-  assign s0_addr            = req_valid ? snoop_req_i.addr : ret_entries_i[ret_head_idx_i].addr;
+  assign s0_addr            = req_valid ? snoop_req_i.addr : ret_padded[ret_head_idx_i].addr;
 
   assign tag_rd_o.valid     = s0_valid;
   assign tag_rd_o.addr      = s0_addr;
@@ -246,8 +256,8 @@ module tst_snoop_pipe #(
     end
   end
 
-  assign ret_own_live   = ret_entries_i[s1_ret_idx].valid && ret_entries_i[s1_ret_idx].looking;
-  assign ret_own_tokens = ret_entries_i[s1_ret_idx].tokens;
+  assign ret_own_live   = ret_padded[s1_ret_idx].valid && ret_padded[s1_ret_idx].looking;
+  assign ret_own_tokens = ret_padded[s1_ret_idx].tokens;
 
   // Queued messages of the line that this request changes
   logic [OpenEntries-1:0] open_live;
@@ -397,7 +407,7 @@ module tst_snoop_pipe #(
         push_o.desc.dirty     = vst.prio && vst.dirty;
         push_o.desc.data_src  = vst.prio ? SRC_VICTIM : SRC_NONE;
         push_o.victim_wait    = 1'b1;
-        push_o.victim_release = 1'b1;
+        push_o.victim_release = vst.prio;
       end else if (from_tag) begin
         push_o.desc.dirty    = give_prio && st.dirty;
         push_o.desc.data_src = st.prio ? SRC_ARRAY : SRC_NONE;
@@ -483,7 +493,7 @@ module tst_snoop_pipe #(
 `ifndef SYNTHESIS
   a_one_mshr_per_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s0_valid |-> $onehot0(
-    s0_out_hit | s0_alloc_hit
+      s0_out_hit | s0_alloc_hit
   ))
   else $error("tst_snoop_pipe: two MSHRs hold line %h", s0_addr);
 
@@ -497,9 +507,9 @@ module tst_snoop_pipe #(
 
   a_one_open_message_per_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s1_valid |-> $onehot0(
-    prio_hit
+      prio_hit
   ) && $onehot0(
-    hand_on_hit
+      hand_on_hit
   ))
   else $error("tst_snoop_pipe: two open messages of one kind for line %h", s1_addr);
 
@@ -509,7 +519,7 @@ module tst_snoop_pipe #(
 
   a_line_on_this_ring :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s0_valid |-> line_ring(
-    CFG, s0_addr
+      CFG, s0_addr
   ) == 1'(RING))
   else $error("tst_snoop_pipe: line %h belongs to the other ring", s0_addr);
 

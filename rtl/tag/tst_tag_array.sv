@@ -218,20 +218,30 @@ module tst_tag_array #(
     grant  = '0;
     winner = '0;
     for (int unsigned turn = 0; turn < Writers; turn++) begin
-      logic [1:0] candidate;
-      candidate = upd_next_q + 2'(turn);
-      if (candidate >= 2'(Writers)) begin
-        candidate = candidate - 2'(Writers);
+      // Three bits, so the sum cannot wrap before the modulo
+      logic [2:0] candidate;
+      candidate = 3'(upd_next_q) + 3'(turn);
+      if (candidate >= 3'(Writers)) begin
+        candidate = candidate - 3'(Writers);
       end
-      if (eligible[candidate] && (grant == '0)) begin
-        grant[candidate] = 1'b1;
-        winner = candidate;
+      for (int unsigned writer = 0; writer < Writers; writer++) begin
+        if ((candidate == 3'(writer)) && eligible[writer] && (grant == '0)) begin
+          grant[writer] = 1'b1;
+          winner = 2'(writer);
+        end
       end
     end
 
-    accepted = request[winner];
+    // One-hot select by the grant
+    accepted = '0;
+    accepted_update = '0;
+    for (int unsigned writer = 0; writer < Writers; writer++) begin
+      if (grant[writer]) begin
+        accepted = request[writer];
+        accepted_update = upd_i[writer];
+      end
+    end
     accepted.valid = |grant;
-    accepted_update = upd_i[winner];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -156,6 +156,7 @@ module snoop_harness #(
     line_data_t victim_data;
     logic free_way;
     logic release_victim;
+    logic release_port;
     logic mergeable;
     logic probe;
     logic probe_down;
@@ -226,6 +227,7 @@ module snoop_harness #(
   int               free_q_cycle         [              $];
   int               release_expect;
   int               release_expect_cycle;
+  int               quiet_free           [$];
   op_t              s0_op;
   op_t              s1_op;
   int               cycle;
@@ -627,6 +629,7 @@ module snoop_harness #(
         msgs[id].victim         = v;
         msgs[id].victim_data    = victims[v].data;
         msgs[id].release_victim = 1'b1;
+        msgs[id].release_port   = victims[v].prio;
         msgs[id].victim_wait    = 1'b1;
         claimed[v]              = 1'b1;
         victims[v].claimed      = 1'b1;
@@ -759,7 +762,9 @@ module snoop_harness #(
       free_q_way.push_back(lines[line].way);
       free_q_cycle.push_back(cycle);
     end
-    if (msgs[id].release_victim) begin
+    if (msgs[id].release_victim && !msgs[id].release_port) begin
+      quiet_free.push_back(msgs[id].victim);
+    end else if (msgs[id].release_victim) begin
       if (release_expect >= 0) fail("two victim releases due in one cycle");
       release_expect = msgs[id].victim;
       release_expect_cycle = cycle + 1;
@@ -835,6 +840,7 @@ module snoop_harness #(
       claimed[v] = 1'b0;
     end
     release_expect = -1;
+    quiet_free.delete();
     s0_op = empty_op();
     s1_op = empty_op();
     l1_line_q.delete();
@@ -995,7 +1001,11 @@ module snoop_harness #(
                  u_dut.u_pipe.way_hit);
       end
 
-      // Victim releases, one cycle after the message left
+      // Victim releases, one cycle after the message left. Only a message that
+      // reads the victim buffer raises the release, the evict unit frees the rest
+      while (quiet_free.size() != 0) begin
+        victims[quiet_free.pop_front()].valid = 1'b0;
+      end
       if (release_expect >= 0 && release_expect_cycle == cycle) begin
         if (!victim_release.valid || int'(victim_release.idx) != release_expect) begin
           fail($sformatf("victim release %p, expected %0d", victim_release, release_expect));
@@ -1135,6 +1145,7 @@ module snoop_harness #(
         msgs[id].turn = !evict_out.prio;
         msgs[id].victim = v;
         msgs[id].release_victim = 1'b1;
+        msgs[id].release_port = evict_out.data_src == SRC_VICTIM;
         if (evict_out.prio) begin
           msgs[id].from_victim = 1'b1;
           msgs[id].victim_data = victims[v].data;

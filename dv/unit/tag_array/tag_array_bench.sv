@@ -77,7 +77,8 @@ module tag_array_bench #(
   );
 
   // Golden state. The writes of a cycle land after those of earlier cycles, and
-  // the accepted core-side write lands before that cycle's snoop writes.
+  // the accepted core-side write lands before that cycle's snoop writes. A snoop
+  // result shows the writes of earlier cycles only.
   tag_t                           gold_tag        [    Sets] [Ways];
   line_state_t                    gold_state      [    Sets] [Ways];
   logic             [   Ways-1:0] gold_mru        [    Sets];
@@ -306,11 +307,11 @@ module tag_array_bench #(
         checked_snoop++;
         for (int unsigned way = 0; way < Ways; way++) begin
           tag_way_t wanted;
+          // The core-side write accepted in the result cycle is not merged
           wanted = gold_way(set, way);
           if ((accepted >= 0) && (set_of(
                   upd[accepted].addr
               ) == set) && (upd[accepted].way == way_idx_t'(way))) begin
-            wanted = apply_update(wanted, upd[accepted]);
             same_cycle_hits++;
           end
           if (snoop_ways[ring][way] !== wanted) begin
@@ -570,7 +571,7 @@ module tag_array_bench #(
     ring = 0;
     line = pick_addr(0);
 
-    // Core-side write in the same cycle as the snoop result, then queued
+    // Core-side write in the same cycle as the snoop result, left out of it, then queued
     start_cycle();
     snoop_rd[ring].valid = 1'b1;
     snoop_rd[ring].addr  = line;
@@ -639,6 +640,26 @@ module tag_array_bench #(
     start_cycle();
     snoop_rd   = '0;
     core_valid = 1'b0;
+    finish_cycle();
+
+    // Each writer alone, twice in a row, goes in at once
+    repeat (8) begin
+      start_cycle();
+      finish_cycle();
+    end
+    for (int unsigned writer = 0; writer < Writers; writer++) begin
+      repeat (2) begin
+        start_cycle();
+        upd_valid[writer] = 1'b1;
+        upd[writer] = random_update();
+        finish_cycle();
+        if (!upd_taken[writer]) begin
+          fail($sformatf("writer %0d alone was not accepted at once", writer));
+        end
+      end
+    end
+    start_cycle();
+    upd_valid = '0;
     finish_cycle();
   endtask
 
@@ -798,8 +819,9 @@ module tag_array_bench #(
     if (checked_core == 0 || checked_snoop == 0) begin
       fail("no read results were checked");
     end
-    $display("[%s] %0d cycles, %0d core and %0d snoop results checked, %0d same-cycle merges",
-             NAME, cycle, checked_core, checked_snoop, same_cycle_hits);
+    $display(
+        "[%s] %0d cycles, %0d core and %0d snoop results checked, %0d same-cycle writes left out",
+        NAME, cycle, checked_core, checked_snoop, same_cycle_hits);
     if (errors != 0) begin
       $fatal(1, "[%s] %0d errors", NAME, errors);
     end
