@@ -34,6 +34,7 @@ module tst_mshr_file #(
   input tst_pkg::mshr_record_t [tst_pkg::MaxRings-1:0] record_i,
   input tst_pkg::mshr_holder_t [tst_pkg::MaxRings-1:0] holder_i,
   input tst_pkg::busy_line_t [tst_pkg::MaxRings-1:0][tst_pkg::SnoopStages-1:0] busy_i,
+  input tst_pkg::victim_view_t [CFG.VICTIMS-1:0] victim_view_i,
   output logic [tst_pkg::MaxRings-1:0] req_inject_valid_o,
   output ring_req_t [tst_pkg::MaxRings-1:0] req_inject_o,
   input logic [tst_pkg::MaxRings-1:0] req_inject_ready_i,
@@ -615,12 +616,30 @@ module tst_mshr_file #(
   entry_idx_t fill_idx;
   logic fill_fire;
 
+  // A fill waits until the victim that last held its way has been captured,
+  // because the probe's dirty data and the capture both use that way
+  localparam int unsigned SetBits = $clog2(CFG.SETS);
+  entry_mask_t fill_blocked;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Entries; i++) begin
+      fill_blocked[i] = 1'b0;
+      for (int unsigned v = 0; v < CFG.VICTIMS; v++) begin
+        if (victim_view_i[v].valid && !victim_view_i[v].prepared &&
+            victim_view_i[v].way == view[i].way &&
+            victim_view_i[v].addr[SetBits-1:0] == addr_of[i][SetBits-1:0]) begin
+          fill_blocked[i] = 1'b1;
+        end
+      end
+    end
+  end
+
   tst_mshr_arbiter #(
     .CFG(CFG)
   ) u_fill_arbiter (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
-    .req_i    (fill_req),
+    .req_i    (fill_req & ~fill_blocked),
     .advance_i(fill_pick_valid && !fill_lock_q),
     .valid_o  (fill_pick_valid),
     .idx_o    (fill_pick)

@@ -154,15 +154,17 @@ module tst_snoop_outq #(
   assign ram_read = (count_q != '0) &&
                     ((PoolBits + 1)'(pool_free_i) > (PoolBits + 1)'(insert_valid_o));
 
+  // The RAM is left alone while reset is asserted, whatever the pointers hold
+  // before the first clock edge
   tst_ram_1r1w #(
     .DEPTH(Depth),
     .WIDTH(Width)
   ) u_ram (
     .clk_i  (clk_i),
-    .re_i   (ram_read),
+    .re_i   (ram_read && rst_ni),
     .raddr_i(rd_ptr_q),
     .rdata_o(ram_rdata),
-    .we_i   (ram_write),
+    .we_i   (ram_write && rst_ni),
     .waddr_i(wr_ptr_q),
     .wdata_i(push_o)
   );

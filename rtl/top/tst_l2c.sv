@@ -371,6 +371,7 @@ module tst_l2c #(
     .record_i          (mshr_record),
     .holder_i          (mshr_holder),
     .busy_i            (busy),
+    .victim_view_i     (victim_view),
     .req_inject_valid_o(req_inject_valid),
     .req_inject_o      (req_inject),
     .req_inject_ready_i(req_inject_ready),
