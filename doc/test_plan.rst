@@ -144,13 +144,23 @@ Checks in every test
        unique only with the exclusive grant built in. No probe appears for a
        line whose response is open.
      - L1 model
-   * - While reset is asserted every ready output is low and every ring output
-       is invalid.
-     - L1 model, monitor
+   * - While reset is asserted every ready output and ``apb_pready_o`` is low
+       and every ring output is invalid. In the first cycle after release
+       ``core_req_ready_o``, ``core_wb_ready_o`` and ``apb_pready_o`` are
+       still low and every ring output is still invalid.
+     - L1 model, monitor, test
    * - After the test the ring drains, stays empty for four revolutions (no
        return survives) and ``ERR_STATUS`` of every agent reads 0. ``irq_o``
        stays low unless the test expects an error.
      - test
+
+The reset check starts at the first clock edge with ``rst_ni`` low and skips
+the values sampled at that edge. A flop whose reset net starts low in
+simulation sees no falling edge, so it keeps its random start value until the
+first clock edge, although in silicon the reset level would already hold it.
+From that edge on the check is strict, including a reset asserted between
+clock edges later in a test, and it also covers the first cycle after
+release.
 
 Note that conservation follows from the way holdings are derived, so it
 checks the monitor itself. Faults in the design show up as a stop going below
@@ -300,6 +310,15 @@ Four agents (``dv/top/four_agents``)
    * - ``reset_traffic``, ``malformed``
      - As with one agent.
      - As with one agent.
+   * - ``hit_under_snoop``
+     - Agent 0 holds eight lines with no L1 copy and loads them again and
+       again while the other agents store to a pool of 64 lines, so a GETM
+       passes agent 0 nearly every cycle. In the second phase agent 0 also
+       reads the pool, so the GETMs take its tokens.
+     - Every load returns the latest store. In the first phase every hit
+       returns its first beat exactly 8 cycles after acceptance. The second
+       phase only reports its figures, because review finding B6 leaves hits
+       starved by snoop updates as a limit.
    * - ``random_1`` to ``random_3``
      - 3,000 random loads, stores and evictions from all agents over lines
        that crowd three sets of the 16-set caches, with 25% backpressure.
@@ -328,7 +347,7 @@ Full ring (``dv/top/full_ring``)
        them, first on an idle ring, then with every fourth data slot free,
        then with every data slot loaded.
      - Agent 0 answers within 6 cycles on the idle and on the 75% loaded
-       ring, and within 31 cycles at full load.
+       ring, and within 32 cycles at full load.
 
 Targets
 -------
@@ -362,6 +381,12 @@ Targets
      - ``full_ring/all_writers``
      - From the cycle the 14 stores are issued to the cycle the reference
        model records the last of them.
+
+   * - An L2 hit keeps its 8-cycle latency while snoops pass the agent.
+     - ``four_agents/hit_under_snoop``
+     - As for ``hit_latency``, with the other agents storing to a pool of
+       lines in the background. Held to 8 cycles while the snoop lookups miss,
+       and reported only while the GETMs take the agent's tokens.
 
 The snoop measurement loads the data subrings only, because a holder with P
 answers a read with data. Token-only answers under load are not measured.
@@ -438,11 +463,15 @@ a second P, an ``ERR_PRIO_RETURN`` or a hang fails it.
      - Stop 0 stores while stop 4 reads, leaving stop 0 with P and one more
        token, then stop 0 is made to evict the line while stops 1 and 3 read.
      - Every read completes.
-   * - ``proto_slot_mark``
-     - Needs one stop to leave reset a cycle before the others, which the
-       harness does not do.
-     - Not implemented. Home-slot reservation at full load is measured by
-       ``full_ring/snoop_latency``.
+   * - ``proto_slot_mark``, ``proto_slot_mark_stop0``
+     - The agent at stop 3 (or at stop 0, which sets the mark) leaves its
+       first reset one cycle after the rest of the ring (``+late_stop=N``).
+       Every agent then holds lines with no L1 copy, and with every data slot
+       loaded each agent answers one read per round, all agents in the same
+       round.
+     - Every read is answered, and every answer leaves within 17 cycles of
+       its request. That is the 6-cycle answer of an idle ring plus the
+       2N - 1 cycles a ready message may wait for its home slot (N = 6).
    * - ``proto_writer_without_p``
      - Stop 1 reads from memory with stop 3's read recorded and stores at
        once, stop 3 stores after its read, stop 0 reads, swept over 8 offsets.
@@ -527,12 +556,80 @@ Design review findings
    * - B5, the response queue bound
      - the design's own queue depth assertion in every random run
    * - B6, hits starved by snoop updates
-     - not measured yet
+     - ``four_agents/hit_under_snoop`` (measured, not held to a target)
+
+Status
+------
+
+The table gives the state of the working tree at the end of the last run, with
+the Verilator command of the Makefile at ``-O1`` and the simulator's own
+command from ``tools/``. Every failing test is listed with its reason in
+``dv/known_issues.list``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - directory
+     - Verilator
+     - the other simulator
+   * - ``one_agent``
+     - 9 of 12 pass. ``evict_clean``, ``evict_dirty`` and ``reset_traffic``
+       stop at the first clock edge on the design's own address range
+       assertion of the snoop engine's output queue RAM, which samples the
+       random start state before the first edge.
+     - 12 of 12 pass.
+   * - ``four_agents``
+     - 5 of 38 pass (``opposite_writers``, ``hit_vs_snoop``,
+       ``proto_few_token_reader``, ``core_snoop_same_way``,
+       ``snoop_lookup_evict``). 31 stop at the first clock edge on the output
+       queue assertion, ``random_3`` stores while another L1 keeps a copy,
+       and ``proto_request_behind_hand_on`` fails as in the other simulator.
+     - 32 of 38 pass. ``random_1`` to ``random_3`` and ``reset_traffic`` see
+       the data of another line of the same set,
+       ``proto_request_behind_hand_on`` sends its GETM before its hand-on, and
+       ``proto_delayed_hand_on`` did not build its case.
+   * - ``full_ring``
+     - not built in the time available
+     - ``read_miss``, ``sharing`` and ``all_writers`` pass,
+       ``snoop_latency`` fails at one slot in four free.
+
+Measured figures, all from the other simulator with seed 1:
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+     - test
+   * - L2 hit latency, idle
+     - 8 cycles for every kind
+     - ``one_agent/hit_latency``
+   * - L2 hit latency while GETMs miss the snoop copy
+     - 8 cycles on all 64 hits
+     - ``four_agents/hit_under_snoop``
+   * - L2 hit latency while GETMs take the agent's tokens
+     - mean 9.81 cycles, max 18 cycles over 64 hits
+     - ``four_agents/hit_under_snoop``
+   * - snoop answer, idle 16-stop ring
+     - 4 cycles on all 26 answers
+     - ``full_ring/snoop_latency``
+   * - snoop answer, one data slot in four free (75%)
+     - mostly 6 cycles, max 7 (target 6)
+     - ``full_ring/snoop_latency``
+   * - snoop answer, every data slot loaded
+     - 22 to 24 cycles (target 32)
+     - ``full_ring/snoop_latency``
+   * - snoop answer at full load with every agent answering, one stop out
+       of reset a cycle late, 6 stops
+     - 11 to 14 cycles (bound 17)
+     - ``four_agents/proto_slot_mark``, ``proto_slot_mark_stop0``
+   * - 14 writers to one line
+     - last store 281 cycles after the first request (target 400)
+     - ``full_ring/all_writers``
 
 Not covered yet
 ---------------
 
 The build without the exclusive grant and the one-ring build are not run at
-the top level. Snoop answers that need an L1 probe first and hits under snoop
-load have no measurement. Cover points are counted per test and are not merged
+the top level. Snoop answers that need an L1 probe first have no measurement. Cover points are counted per test and are not merged
 across runs.

@@ -444,10 +444,29 @@ module tst_tb_l1 #(
     end
   end
 
-  // L2 ready outputs are low while reset is asserted
+  // Ready outputs in reset and just after it
+  //
+  // The check skips the sample taken at the first clock edge in reset. A flop
+  // whose reset net started low saw no falling edge, so before that edge it
+  // still holds its random start value in simulation. From that edge on it is
+  // strict, and the walk keeps the request and writeback channels closed in
+  // the first cycle after release.
+  bit reset_armed = 1'b0;
+  int unsigned edges_after_reset = 0;
+
   always @(posedge clk_i) begin
-    if (!rst_ni && (core_req_ready_i || core_wb_ready_i || probe_rsp_ready_i)) begin
-      env::fail($sformatf("agent at stop %0d: ready output high during reset", stop));
+    if (!rst_ni) begin
+      if (reset_armed && (core_req_ready_i || core_wb_ready_i || probe_rsp_ready_i)) begin
+        env::fail($sformatf("agent at stop %0d: ready output high during reset", stop));
+      end
+      reset_armed = 1'b1;
+      edges_after_reset = 0;
+    end else if (reset_armed && edges_after_reset < 2) begin
+      if (core_req_ready_i || core_wb_ready_i) begin
+        env::fail($sformatf(
+                  "agent at stop %0d: ready output high in the first cycle after reset", stop));
+      end
+      edges_after_reset++;
     end
   end
 

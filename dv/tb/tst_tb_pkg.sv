@@ -202,6 +202,9 @@ package tst_tb_pkg;
   // Cover points: hits per named event
   int unsigned cover_count[string];
 
+  // Stop whose first reset is released one cycle after the others, or -1
+  int late_stop = -1;
+
   // Ring activity and the drained-system check
   longint unsigned last_ring_activity;
   bit expect_quiet;

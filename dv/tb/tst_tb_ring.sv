@@ -38,6 +38,35 @@ module tst_tb_ring #(
     assign data_in[stop][1] = data_out[(stop+1)%Stops][1];
   end
 
+  // Late release for the slot-mark test
+  //
+  // The late reset follows rst_ni by one full cycle. It is taken from a flop
+  // on the rising edge and moved on the falling edge, so it never races the
+  // release of rst_ni on the falling edge.
+  logic released;
+  logic late_rst_n;
+  logic [MaxStops-1:0] stop_rst_n;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      released <= 1'b0;
+    end else begin
+      released <= 1'b1;
+    end
+  end
+
+  always @(negedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_rst_n <= 1'b0;
+    end else begin
+      late_rst_n <= released;
+    end
+  end
+
+  for (genvar stop = 0; stop < MaxStops; stop++) begin : g_reset
+    assign stop_rst_n[stop] = late_stop == stop ? late_rst_n : rst_ni;
+  end
+
   for (genvar stop = 0; stop < MaxStops; stop++) begin : g_stop
     if (stop < Stops && AgentMask[stop]) begin : g_agent
       logic core_req_valid;
@@ -68,7 +97,7 @@ module tst_tb_ring #(
         .ring_data_t(ring_data_t)
       ) u_l2c (
         .clk_i            (clk_i),
-        .rst_ni           (rst_ni),
+        .rst_ni           (stop_rst_n[stop]),
         .stop_id_i        (stop_id_t'(stop)),
         .core_req_valid_i (core_req_valid),
         .core_req_ready_o (core_req_ready),
@@ -112,7 +141,7 @@ module tst_tb_ring #(
         .WORKERS    (WORKERS)
       ) u_l1 (
         .clk_i            (clk_i),
-        .rst_ni           (rst_ni),
+        .rst_ni           (stop_rst_n[stop]),
         .stop_id_i        (stop_id_t'(stop)),
         .core_req_valid_o (core_req_valid),
         .core_req_ready_i (core_req_ready),
@@ -140,7 +169,7 @@ module tst_tb_ring #(
           .CFG(CFG)
         ) u_mem (
           .clk_i      (clk_i),
-          .rst_ni     (rst_ni),
+          .rst_ni     (stop_rst_n[stop]),
           .stop_id_i  (stop_id_t'(stop)),
           .ring_req_i (req_in[stop]),
           .ring_req_o (req_out[stop]),
@@ -154,7 +183,7 @@ module tst_tb_ring #(
           .CFG(CFG)
         ) u_pass (
           .clk_i      (clk_i),
-          .rst_ni     (rst_ni),
+          .rst_ni     (stop_rst_n[stop]),
           .stop_id_i  (stop_id_t'(stop)),
           .ring_req_i (req_in[stop]),
           .ring_req_o (req_out[stop]),

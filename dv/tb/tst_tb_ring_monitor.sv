@@ -160,6 +160,7 @@ module tst_tb_ring_monitor #(
     if (!snoop_arrival.exists(index)) return;
     latency = int'(now - snoop_arrival[index]);
     snoop_arrival.delete(index);
+    snoop_latency_of[addr] = latency;
     snoop_latency_count++;
     if (latency > snoop_latency_max) snoop_latency_max = latency;
     snoop_latency_hist[latency>63?63 : latency]++;
@@ -419,18 +420,36 @@ module tst_tb_ring_monitor #(
     end
   endfunction
 
-  // Ring outputs stay invalid while reset is asserted
+  // Ring outputs in reset and just after it
+  //
+  // As in the L1 model, the sample at the first clock edge in reset is skipped
+  // because a flop without a reset edge keeps its start value until then. No
+  // stop may inject before the marked slot has gone round, so the links also
+  // stay empty in the first cycle after release.
+  bit reset_armed = 1'b0;
+  int unsigned edges_after_reset = 0;
+
   always @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (reset_armed && (!rst_ni || edges_after_reset < 2)) begin
       for (int unsigned stop = 0; stop < Stops; stop++) begin
         for (int unsigned ring = 0; ring < 2; ring++) begin
           if (req_link_i[stop][ring].valid || tok_link_i[stop][ring].valid ||
               data_link_i[stop][ring].valid) begin
-            env::fail($sformatf("stop %0d ring %0d drives a valid message during reset", stop, ring
+            env::fail($sformatf(
+                      "stop %0d ring %0d drives a valid message %s",
+                      stop,
+                      ring,
+                      rst_ni ? "in the first cycle after reset" : "during reset"
                       ));
           end
         end
       end
+    end
+    if (!rst_ni) begin
+      reset_armed = 1'b1;
+      edges_after_reset = 0;
+    end else if (edges_after_reset < 2) begin
+      edges_after_reset++;
     end
   end
 

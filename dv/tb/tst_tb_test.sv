@@ -1180,8 +1180,8 @@ module tst_tb_test #(
   endfunction
 
   // A holder whose L1 has no copy answers reads under background load
-  task automatic snoop_phase(int unsigned free_every, int unsigned limit, int unsigned first,
-                             string label);
+  task automatic snoop_phase(bit loaded, int unsigned free_every, int unsigned limit,
+                             int unsigned first, string label);
     int unsigned lines = 2 * (agents - 1);
     result_t result;
     for (int unsigned index = 0; index < lines; index++) begin
@@ -1191,7 +1191,7 @@ module tst_tb_test #(
     end
     quiesce();
     filler_free_every = free_every;
-    filler_on = 1'b1;
+    filler_on = loaded;
     cycles(4 * Stops);
     clear_snoop_latency();
     for (int unsigned index = 0; index < lines; index++) begin
@@ -1211,9 +1211,155 @@ module tst_tb_test #(
         touched[filler_line[ring][home]] = 1'b1;
       end
     end
-    snoop_phase(0, 6, 1000, "idle ring");
-    snoop_phase(4, 6, 1100, "one slot in four free");
-    snoop_phase(0, 2 * Stops - 1, 1200, "full load");
+    snoop_phase(1'b0, 0, 6, 1000, "idle ring");
+    snoop_phase(1'b1, 4, 6, 1100, "one slot in four free");
+    snoop_phase(1'b1, 0, 2 * Stops, 1200, "full load");
+  endtask
+
+  // Hits under snoop load
+  //
+  // The other agents keep moving a pool of lines between them with stores, so
+  // a GETM passes agent 0 nearly every cycle. In the first phase agent 0 holds
+  // none of the pool and its snoop lookups find nothing. In the second it
+  // reads the pool too, so passing GETMs take its tokens and write its snoop
+  // copy (review finding B6). Only the first phase is held to the hit target.
+  bit load_stop;
+
+  task automatic snoop_load(int unsigned base, bit with_agent0);
+    int unsigned turn = 0;
+    while (!load_stop) begin
+      if (open_tickets < 8 * agents) begin
+        int unsigned agent = with_agent0 && turn % 4 == 3 ? 0 : 1 + env::urange(agents - 1);
+        void'(env::issue(
+          agent,
+          agent == 0 ? OP_LOAD : OP_STORE,
+          env::line_at(
+            env::urange(CFG.RING_COUNT), env::urange(2), base + env::urange(16))
+        ));
+        turn++;
+      end
+      @(posedge clk_i);
+    end
+  endtask
+
+  task automatic hit_phase(bit updates, int unsigned base, string label);
+    int unsigned count = 0;
+    int unsigned worst = 0;
+    int unsigned sum = 0;
+    result_t result;
+    for (int unsigned index = 0; index < 8; index++) begin
+      run(0, OP_STORE, env::line_at(index % CFG.RING_COUNT, 0, base + index), result);
+      run(0, OP_EVICT, env::line_at(index % CFG.RING_COUNT, 0, base + index), result);
+    end
+    quiesce();
+    load_stop = 1'b0;
+    fork
+      snoop_load(base + 64, updates);
+    join_none
+    cycles(200);
+    for (int unsigned pass = 0; pass < 8; pass++) begin
+      for (int unsigned index = 0; index < 8; index++) begin
+        line_addr_t  addr = env::line_at(index % CFG.RING_COUNT, 0, base + index);
+        int unsigned latency;
+        run(0, OP_LOAD, addr, result);
+        env::expect_result(result, 1'b1, CORE_READ_SHARED,
+                           CFG.EXCLUSIVE_GRANT ? GRANT_UNIQUE : GRANT_SHARED, label);
+        latency = int'(result.first_beat_cycle - result.accept_cycle);
+        count++;
+        sum += latency;
+        if (latency > worst) worst = latency;
+        if (!updates && latency != HitLatency) begin
+          env::fail(
+            $sformatf(
+            "%s: first beat %0d cycles after acceptance, expected %0d", label, latency, HitLatency
+            ));
+        end
+        run(0, OP_EVICT, addr, result);
+      end
+    end
+    $display("hit latency %s: %0d hits, mean %0d.%02d cycles, max %0d cycles", label, count,
+             sum / count, sum * 100 / count % 100, worst);
+    load_stop = 1'b1;
+    quiesce();
+  endtask
+
+  task automatic test_hit_under_snoop();
+    need_agents(2);
+    hit_phase(1'b0, 1800, "under GETMs that miss the snoop copy");
+    hit_phase(1'b1, 2000, "under GETMs that take tokens from it");
+  endtask
+
+  // One stop leaves reset a cycle late, then every agent answers reads at full load
+  //
+  // Each round gives every agent one read to answer, so all holders want their
+  // home slots at once. A stop that numbered its slots from its own release
+  // would reserve a slot another stop owns and wait a revolution or more. The
+  // bound is the 6-cycle answer of an idle ring plus the 2N - 1 cycles a ready
+  // message may wait for its home slot.
+  task automatic test_proto_slot_mark();
+    int unsigned limit = 6 + 2 * Stops - 1;
+    int unsigned rounds = agents - 1;
+    int unsigned answers;
+    result_t result;
+    need_agents(2);
+    if (late_stop < 0 || stop_kind(late_stop) != STOP_AGENT) begin
+      env::fail("proto_slot_mark needs +late_stop= naming an agent's stop");
+      return;
+    end
+    $display("stop %0d left reset one cycle after the others", late_stop);
+    for (int unsigned round = 0; round < rounds; round++) begin
+      for (int unsigned holder = 0; holder < agents; holder++) begin
+        line_addr_t addr = env::line_at(
+          round % CFG.RING_COUNT, holder % 2, 1400 + round * 16 + holder
+        );
+        run(holder, OP_STORE, addr, result);
+        run(holder, OP_EVICT, addr, result);
+      end
+    end
+    quiesce();
+    filler_start(1'b1);
+    clear_snoop_latency();
+    snoop_latency_of.delete();
+    for (int unsigned round = 0; round < rounds; round++) begin
+      for (int unsigned holder = 0; holder < agents; holder++) begin
+        void'(env::issue(
+          (holder + 1 + round) % agents,
+          OP_LOAD,
+          env::line_at(
+            round % CFG.RING_COUNT, holder % 2, 1400 + round * 16 + holder)
+        ));
+      end
+      wait_all();
+    end
+    for (int unsigned round = 0; round < rounds; round++) begin
+      for (int unsigned holder = 0; holder < agents; holder++) begin
+        line_addr_t addr = env::line_at(
+          round % CFG.RING_COUNT, holder % 2, 1400 + round * 16 + holder
+        );
+        if (!snoop_latency_of.exists(addr)) begin
+          env::fail($sformatf(
+                    "slot mark: stop %0d did not answer the read of %h", agent_stop(holder), addr));
+        end else if (snoop_latency_of[addr] > limit) begin
+          env::fail($sformatf(
+                    "slot mark: stop %0d answered %h after %0d cycles, target %0d",
+                    agent_stop(
+                      holder
+                    ),
+                    addr,
+                    snoop_latency_of[addr],
+                    limit
+                    ));
+        end
+      end
+    end
+    answers = snoop_latency_count;
+    report_snoop_latency("full load, every agent answering", limit);
+    if (answers != rounds * agents) begin
+      env::fail($sformatf("slot mark: %0d answers measured, expected %0d", answers, rounds * agents
+                ));
+    end
+    filler_on = 1'b0;
+    quiesce();
   endtask
 
   // An answer that needs no probe does not wait behind one that does (review finding B4)
@@ -1357,6 +1503,27 @@ module tst_tb_test #(
   always @(posedge clk_i) begin
     if (rst_no && !irq_allowed && irq_i != '0) begin
       env::fail($sformatf("irq_o raised at stops %b", irq_i));
+    end
+  end
+
+  // APB ready in reset and in the first cycle after it, from the first edge in reset on
+  bit reset_armed = 1'b0;
+  int unsigned edges_after_reset = 0;
+
+  always @(posedge clk_i) begin
+    if (reset_armed && (!rst_no || edges_after_reset < 2) &&
+        (apb_pready_i & AgentMask[MaxStops-1:0]) != '0) begin
+      env::fail($sformatf(
+                "apb_pready_o high %s at stops %b",
+                rst_no ? "in the first cycle after reset" : "during reset",
+                apb_pready_i & AgentMask[MaxStops-1:0]
+                ));
+    end
+    if (!rst_no) begin
+      reset_armed = 1'b1;
+      edges_after_reset = 0;
+    end else if (edges_after_reset < 2) begin
+      edges_after_reset++;
     end
   end
 
@@ -1727,6 +1894,24 @@ module tst_tb_test #(
 
   initial begin
     wait (test_go);
+    if (test_name == "hit_under_snoop") begin
+      test_matched = 1'b1;
+      test_hit_under_snoop();
+      test_ran = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "proto_slot_mark") begin
+      test_matched = 1'b1;
+      test_proto_slot_mark();
+      test_ran = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
     if (test_name == "random") begin
       test_matched = 1'b1;
       test_random(agents > 1 ? 3000 : 1500, 25);
@@ -1760,6 +1945,7 @@ module tst_tb_test #(
     if (!$value$plusargs("test=%s", test_name)) test_name = "read_miss";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     trace_l1 = $test$plusargs("trace");
+    if (!$value$plusargs("late_stop=%d", late_stop)) late_stop = -1;
     env::seed(seed);
     fixed_timing = 1'b1;
     env::set_backpressure(0);
