@@ -128,14 +128,11 @@ def classify(text):
 
 
 def unit_test(unit):
+    """Every test of the unit's own test directory; the run names the one that kills."""
     module = UNITS[unit]
-    for directory in [f"dv/unit/{unit}", f"dv/unit/{module[len('tst_'):]}", "dv/top"]:
-        tests_list = ROOT / directory / "tests.list"
-        if tests_list.exists():
-            for line in tests_list.read_text().splitlines():
-                words = line.split("#", 1)[0].split()
-                if words:
-                    return f"{directory}:{words[0]}"
+    for directory in [f"dv/unit/{unit}", f"dv/unit/{module[len('tst_'):]}"]:
+        if (ROOT / directory / "tests.list").exists():
+            return f"{directory}:*"
     return "none"
 
 

@@ -64,38 +64,48 @@ def copy_tree(destination):
         shutil.copytree(ROOT / name, destination / name)
 
 
-def find_test(tree, key):
+def find_tests(tree, key):
+    """The tests a row names: one test, or every test of the directory for name '*'."""
     directory, name = key.split(":")
     tests_list = tree / directory / "tests.list"
+    tests = []
     if tests_list.exists():
         for line in tests_list.read_text().splitlines():
             words = line.split("#", 1)[0].split()
-            if words and words[0] == name:
-                return run_tests.Test(directory, name, words[1:])
-    return None
+            if words and name in ("*", words[0]):
+                tests.append(run_tests.Test(directory, words[0], words[1:]))
+    return tests
 
 
 def build_and_run(sim, tree, key, jobs, compile_timeout, timeout):
-    """Return (status, seconds); status is pass, fail, timeout, build-error or no-test."""
-    test = find_test(tree, key)
-    if test is None:
+    """Return (status, seconds); status is pass, fail, timeout, build-error or no-test.
+
+    With several tests the run stops at the first one that does not pass, and
+    the seconds are the sum of the runs."""
+    tests = find_tests(tree, key)
+    if not tests:
         return "no-test", 0.0
     out = tree / "obj"
     out.mkdir(parents=True, exist_ok=True)
-    command = run_tests.expand(sim.compile_cmd, files=f"{test.directory}/files.f", out=out,
+    command = run_tests.expand(sim.compile_cmd, files=f"{tests[0].directory}/files.f", out=out,
                                jobs=jobs)
     if run_tests.run_logged(command, out / "compile.log", compile_timeout, cwd=tree) != 0:
         return "build-error", 0.0
-    command = run_tests.expand(sim.run_cmd, files=f"{test.directory}/files.f", out=out,
-                               seed=test.seed, plusargs=test.plusargs)
-    log_path = out / f"{test.name}.log"
-    start = time.monotonic()
-    code = run_tests.run_logged(command, log_path, timeout, cwd=tree)
-    seconds = time.monotonic() - start
-    if code is None:
-        return "timeout", seconds
-    passed, _ = run_tests.judge(code, log_path.read_text(errors="replace"), sim)
-    return ("pass" if passed else "fail"), seconds
+    total = 0.0
+    for test in tests:
+        command = run_tests.expand(sim.run_cmd, files=f"{test.directory}/files.f", out=out,
+                                   seed=test.seed, plusargs=test.plusargs)
+        log_path = out / f"{test.name}.log"
+        start = time.monotonic()
+        code = run_tests.run_logged(command, log_path, timeout, cwd=tree)
+        total += time.monotonic() - start
+        if code is None:
+            return "timeout", total
+        passed, _ = run_tests.judge(code, log_path.read_text(errors="replace"), sim)
+        if not passed:
+            (out / "killed_by.txt").write_text(f"{test.directory}:{test.name}\n")
+            return "fail", total
+    return "pass", total
 
 
 def mutate(tree, row):
@@ -190,7 +200,9 @@ def main():
         status = results[row["id"]]
         ok = status == "killed" or (status == "survived" and row["id"] in waivers)
         failed += not ok
-        lines.append(f"{row['id']}\t{status}\t{row['unit']}\t{row['test']}\n")
+        killer = ROOT / "build" / "mutants" / row["id"] / "obj" / "killed_by.txt"
+        caught_by = killer.read_text().strip() if status == "killed" and killer.exists() else "-"
+        lines.append(f"{row['id']}\t{status}\t{row['unit']}\t{caught_by}\n")
         check_lines.append(f"mutant:{row['id']} {'pass' if ok else 'fail'}\n")
     if len(waivers) > MAX_WAIVERS:
         print(f"{len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
