@@ -4,9 +4,8 @@ Design review
 The architecture plan was reviewed against the requirements before design
 work started, and again after the first protocol rules were written. Each
 row below is a failing case that a reviewer worked through, with what we
-changed. Tests named ``dir/name`` are in the test plan (``test_plan.rst``) or,
-where marked "no test yet", specified in the protocol chapter (section
-Counterexample tests) and not yet written. ``make -C model`` and
+changed. Tests named ``dir/name`` are top-level tests of the test plan
+(``test_plan.rst``); the README lists those that still fail. ``make -C model`` and
 ``make -C model cases`` are the model checks of the same chapter.
 
 .. list-table::
@@ -43,8 +42,7 @@ Counterexample tests) and not yet written. ``make -C model`` and
        hand-overs for the line wait while it is in the pipeline. The pipeline
        model added that the queue holds the line's message while the request
        is in stage 0 or 1.
-     - ``four_agents/victim_crossing``, ``four_agents/victim_race`` (no test
-       yet), ``make -C model``
+     - ``four_agents/victim_crossing``, ``four_agents/snoop_victim_race``, ``make -C model``
    * - L2
      - A read-shared hit grants unique in the cycle a snoop for a GETM takes
        every token without a probe. The L1 keeps a unique copy nobody probes.
@@ -52,8 +50,7 @@ Counterexample tests) and not yet written. ``make -C model`` and
      - Stage-2 set and way of both pipelines are compared and the core
        replays on a busy line. The pipeline model added return lookups to the
        busy lines.
-     - ``four_agents/hit_vs_snoop``, ``four_agents/lookup_evict`` (no test
-       yet), ``make -C model``
+     - ``four_agents/hit_vs_snoop``, ``four_agents/snoop_lookup_evict``, ``make -C model``
    * - L3
      - Absorbing a return needs a tag lookup that cannot be made before the
        message leaves, so returns circulate until they fill a subring.
@@ -69,7 +66,7 @@ Counterexample tests) and not yet written. ``make -C model`` and
      - A reader copies only once its own request has come back, never from a
        return, and a queued hand-on absorbs passing reads (second review,
        case 4). A P message at its fdest untaken is an error.
-     - ``full_ring/delayed_hand_on`` (no test yet), ``make -C model``
+     - ``four_agents/proto_delayed_hand_on`` (a known issue: its sweep does not yet build the case), ``make -C model``
    * - L5
      - A reservation mark carried by a message that becomes a return, or by a
        malformed message, never comes back, and its owner never reserves
@@ -126,7 +123,7 @@ Counterexample tests) and not yet written. ``make -C model`` and
      - moderate
      - None. Each update takes tokens the agent must win back through its own
        misses, so the stream limits itself. Listed as a limit.
-     - no test yet
+     - ``four_agents/hit_under_snoop`` reports hits under such a stream
    * - R1
      - The L1 evicts a dirty line into its writeback buffer while
        ``core_wb`` is stalled and then reads the line again. The L2 hits with
@@ -142,14 +139,14 @@ Counterexample tests) and not yet written. ``make -C model`` and
      - serious
      - Taking P drops the records made before that cycle, and every sender of
        a queued P message adds the requests that pass it.
-     - ``full_ring/two_stores`` (no test yet), ``make -C model cases``
+     - ``four_agents/proto_two_stores``, ``four_agents/proto_two_stores_memory``, ``make -C model cases``
    * - R3
      - A return with P sits in a return buffer while a GETS passes it and
        memory, and reaches memory after the GETS has gone. The reader hangs.
      - serious
      - Only returns without P are buffered. A P return passes to its home
        memory stop unless a requestor takes it.
-     - ``full_ring/p_return_overtaken`` (no test yet),
+     - ``four_agents/proto_p_return_overtaken``,
        ``make -C model cases``
    * - R4
      - A reader copies from a delayed hand-on and completes, then receives
@@ -157,7 +154,7 @@ Counterexample tests) and not yet written. ``make -C model`` and
      - serious
      - A GETS that passes a queued reads-only hand-on extends its fdest and
        gets no separate answer. A GETM is still answered after it.
-     - ``full_ring/delayed_hand_on`` (no test yet), ``make -C model cases``
+     - ``four_agents/proto_delayed_hand_on`` (a known issue: its sweep does not yet build the case), ``make -C model cases``
    * - R5
      - A reader completes with P and two tokens and records another reader.
        Keeping P and a token leaves no tokens to send, and the second reader
@@ -166,7 +163,7 @@ Counterexample tests) and not yet written. ``make -C model`` and
      - A holder of P with fewer than 16 tokens and only reads recorded sends
        P, all its tokens and the line, and each reader takes it whole in
        turn.
-     - ``full_ring/few_token_reader`` (no test yet),
+     - ``four_agents/proto_few_token_reader``,
        ``make -C model cases``
    * - R6
      - A stop that leaves reset a cycle early counts the slots one off, fills
@@ -175,4 +172,4 @@ Counterexample tests) and not yet written. ``make -C model`` and
      - Stop 0 marks slot 0 after reset and every stop aligns its counter to
        the mark before it injects. Not covered by the models, which do not
        model slots.
-     - ``full_ring/slot_mark`` (no test yet)
+     - ``four_agents/proto_slot_mark``, ``four_agents/proto_slot_mark_stop0``, ``dv/unit/ring_stop`` test ``stagger_small_1``
