@@ -287,6 +287,16 @@ module tst_l2c #(
       assign errors[2*r+1]                       = '0;
       assign events[2*r]                         = '0;
       assign events[2*r+1]                       = '0;
+
+      // Ring 1 signals that nothing reads in a one-ring build
+      logic unused_ring;
+      assign unused_ring = ^{ring_req_i[r], ring_tok_i[r], ring_data_i[r], snoop_req[r], ret[r],
+                             ret_room[r], req_inject_valid[r], req_inject[r],
+                             tok_inject_valid[r], tok_inject[r], tok_inject_ready[r],
+                             data_inject_valid[r], data_inject[r], data_inject_ready[r],
+                             mshr_out_valid[r], mshr_out[r], evict_out_valid[r], evict_out[r],
+                             snoop_tag_ways[r], snoop_data[r],
+                             probe_req_ready[PROBER_SNOOP0+r], probe_done[PROBER_SNOOP0+r]};
     end
   end
 
