@@ -141,6 +141,7 @@ MUTANT_SIM := $(SIM_NAME) "$(SIM_COMPILE)" "$(SIM_RUN)" "$(SIM_ERROR_RE)"
 mutants:
 	python3 dv/mutants/run_mutants.py --jobs $(JOBS) --sim $(MUTANT_SIM) \
 	  $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS),--passing $(BUILD)/test/results.tsv)
+	python3 dv/mutants/prove_equivalent.py
 
 mutants-draw:
 	python3 dv/mutants/draw_mutants.py

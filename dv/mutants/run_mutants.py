@@ -16,6 +16,7 @@ import run_tests  # noqa: E402
 ROOT = run_tests.ROOT
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.list"
+EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.list"
 MAX_WAIVERS = 2
 COPIED = ["rtl", "dv"]
 
@@ -28,10 +29,10 @@ def read_rows(table):
     return [dict(zip(columns, line.split("\t"))) for line in lines[1:] if line.strip()]
 
 
-def read_waivers():
+def read_waivers(path=WAIVERS):
     waivers = {}
-    if WAIVERS.exists():
-        for line in WAIVERS.read_text().splitlines():
+    if path.exists():
+        for line in path.read_text().splitlines():
             words = line.split("#", 1)[0].split(None, 1)
             if words:
                 waivers[words[0]] = words[1] if len(words) > 1 else ""
@@ -193,12 +194,14 @@ def main():
                   f"{results[row['id']]}", flush=True)
 
     waivers = read_waivers()
+    equivalent = read_waivers(EQUIVALENT)
     failed = 0
     lines = []
     check_lines = []
     for row in rows:
         status = results[row["id"]]
-        ok = status == "killed" or (status == "survived" and row["id"] in waivers)
+        ok = status == "killed" or (status == "survived" and
+                                    (row["id"] in waivers or row["id"] in equivalent))
         failed += not ok
         killer = ROOT / "build" / "mutants" / row["id"] / "obj" / "killed_by.txt"
         caught_by = killer.read_text().strip() if status == "killed" and killer.exists() else "-"
