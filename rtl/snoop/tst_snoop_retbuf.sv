@@ -170,6 +170,19 @@ module tst_snoop_retbuf #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     left_valid_i |-> entry_q[left_idx_i].valid && entry_q[left_idx_i].queued)
   else $error("tst_snoop_retbuf: re-injected return left for an entry that was not queued");
+
+  // Entry state: waiting, looked up or queued, one at a time
+  logic [Entries-1:0] state_clash;
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      state_clash[i] = (entry_q[i].looking && entry_q[i].queued) ||
+                       (!entry_q[i].valid && (entry_q[i].looking || entry_q[i].queued));
+    end
+  end
+
+  a_entry_state_exclusive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_clash == '0)
+  else $error("tst_snoop_retbuf: return entry state clash %b", $sampled(state_clash));
 `endif
 
 endmodule

@@ -101,6 +101,8 @@ module tag_array_bench #(
   int unsigned                    pct_snoop_wr;
   int unsigned                    pct_mru;
   int unsigned                    pct_token_mask;
+  bit                             stray_writes;
+  int unsigned                    stray_sent;
 
   set_t                           pool_set        [PoolSets];
   tag_t                           pool_tag        [PoolTags];
@@ -346,10 +348,12 @@ module tag_array_bench #(
     if (accepted >= 0) begin
       gold_update(upd[accepted]);
     end
+    // The inputs of a ring left out of the build are ignored
     for (int unsigned ring = 0; ring < Rings; ring++) begin
-      if (snoop_wr[ring].valid) begin
+      if (snoop_wr[ring].valid && ring_on(ring)) begin
         gold_snoop(snoop_wr[ring]);
       end
+      stray_sent += snoop_wr[ring].valid && !ring_on(ring);
     end
     if (mru_valid) begin
       gold_touch(mru_addr, mru_way);
@@ -430,6 +434,17 @@ module tag_array_bench #(
     #1;
   endtask
 
+  // A snoop write to a pool line
+  function automatic snoop_tag_write_t random_snoop_write(int bank);
+    snoop_tag_write_t write;
+    write.valid = 1'b1;
+    write.addr = pick_addr(bank);
+    write.way = way_idx_t'($urandom_range(Ways - 1));
+    write.tokens = token_count_t'($urandom_range(TokensPerLine));
+    write.prio = 1'($urandom);
+    return write;
+  endfunction
+
   // Random inputs for one cycle; pending handshakes are held
   function automatic void random_inputs(bit allow_writes);
     if (!core_valid && chance(pct_core)) begin
@@ -459,6 +474,9 @@ module tag_array_bench #(
         snoop_wr[ring].way = way_idx_t'($urandom_range(Ways - 1));
         snoop_wr[ring].tokens = token_count_t'($urandom_range(TokensPerLine));
         snoop_wr[ring].prio = 1'($urandom);
+      end
+      if (!ring_on(ring) && stray_writes && chance(pct_snoop_wr)) begin
+        snoop_wr[ring] = random_snoop_write(-1);
       end
     end
     mru_valid = allow_writes && chance(pct_mru);
@@ -504,7 +522,16 @@ module tag_array_bench #(
     walk_cycles = 1;
     forever begin
       start_cycle();
+      snoop_wr = '0;
       if (walk_done) break;
+      // Stray writes on a ring left out of the build, also during the walk
+      if (stray_writes) begin
+        for (int unsigned ring = 0; ring < Rings; ring++) begin
+          if (!ring_on(ring) && chance(60)) begin
+            snoop_wr[ring] = random_snoop_write(-1);
+          end
+        end
+      end
       finish_cycle();
       walk_cycles++;
       if (walk_cycles > Sets / 2 + 2) begin
@@ -766,6 +793,7 @@ module tag_array_bench #(
     checked_core = 0;
     checked_snoop = 0;
     same_cycle_hits = 0;
+    stray_sent = 0;
     pct_core = 50;
     pct_upd = 25;
     pct_snoop_rd = 80;
@@ -779,6 +807,7 @@ module tag_array_bench #(
       pool_tag[index] = tag_t'($urandom);
     end
 
+    stray_writes = test == "stray";
     reset_and_walk(3);
 
     case (test)
@@ -804,6 +833,11 @@ module tag_array_bench #(
         pct_upd = 60;
         run_random(4000);
       end
+      "stray": begin
+        run_random(1500);
+        reset_and_walk(2);
+        run_random(1500);
+      end
       "reset": begin
         for (int unsigned round = 0; round < 4; round++) begin
           run_random($urandom_range(300, 50));
@@ -816,6 +850,9 @@ module tag_array_bench #(
 
     sweep();
 
+    if (stray_writes && (stray_sent == 0)) begin
+      fail("no stray writes sent, the build has no ring left out");
+    end
     if (checked_core == 0 || checked_snoop == 0) begin
       fail("no read results were checked");
     end
