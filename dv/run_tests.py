@@ -205,9 +205,20 @@ def main():
         print("0 passed, 1 failed")
         sys.exit(1)
 
+    # A directory may name simulators its tests skip, one a line, in a file
+    # 'skip_simulators'; each skip is printed, and the README says why it is there
+    def runs_in(sim, directory):
+        names = ROOT / directory / "skip_simulators"
+        return not names.exists() or sim.name not in names.read_text().split()
+
+    for sim in sims:
+        for d in directories:
+            if not runs_in(sim, d):
+                print(f"SKIP  {sim.name} {d}: listed in {d}/skip_simulators", flush=True)
+    compiles = [(sim, d) for sim in sims for d in directories if runs_in(sim, d)]
+
     # Builds share the cores, but each keeps at least two compile jobs so that a
     # single large testbench does not build on one core
-    compiles = [(sim, d) for sim in sims for d in directories]
     compile_jobs = max(2, args.jobs // len(directories))
     built = {}
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
@@ -225,6 +236,8 @@ def main():
         futures = {}
         for sim in sims:
             for d, tests in directories.items():
+                if (sim.name, d) not in built:
+                    continue
                 ok, out = built[(sim.name, d)]
                 for test in tests:
                     if ok:
