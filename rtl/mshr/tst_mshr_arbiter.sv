@@ -52,6 +52,38 @@ module tst_mshr_arbiter #(
   end
 
 `ifndef SYNTHESIS
+  // Round-robin order
+  // No requester may sit cyclically between the previous grant and this one.
+  // This bounds every wait to Entries - 1 grants to other entries.
+  entry_idx_t last_grant_q;
+  logic passed_over;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_grant_q <= entry_idx_t'(Entries - 1);
+    end else if (advance_i && valid_o) begin
+      last_grant_q <= idx_o;
+    end
+  end
+
+  always_comb begin
+    int unsigned grant_distance;
+    int unsigned distance;
+    grant_distance = (32'(idx_o) > 32'(last_grant_q)) ? 32'(idx_o) - 32'(last_grant_q) - 1
+                                                      : 32'(idx_o) + Entries - 32'(last_grant_q) - 1;
+    passed_over = 1'b0;
+    for (int unsigned j = 0; j < Entries; j++) begin
+      distance = (j > 32'(last_grant_q)) ? j - 32'(last_grant_q) - 1
+                                         : j + Entries - 32'(last_grant_q) - 1;
+      if (req_i[j] && distance < grant_distance) begin
+        passed_over = 1'b1;
+      end
+    end
+  end
+
+  a_round_robin :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) advance_i && valid_o |-> !passed_over)
+  else $error("tst_mshr_arbiter: a waiting request was passed over");
   a_grant_requested :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> req_i[idx_o])
   else $error("tst_mshr_arbiter: grant without a request");
