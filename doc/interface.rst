@@ -203,11 +203,13 @@ single beat with ``last`` set. The L1 must answer without waiting on
 grant was for before answering a probe for that line, and answers a probe for
 a line still in its writeback buffer with that data (``dirty`` set). The L2
 never issues a probe for a line while a response for that line has been sent
-and not accepted.
+and not accepted. It accepts no first beat of a writeback while a probe of its
+line is offered or waits for its answer, so a line in the writeback buffer is
+still there when the L1 answers.
 
 After a probe the L1 copy is gone (invalidate) or shared (downgrade). A
-writeback that crosses a probe for its line is dropped on arrival, because
-the probe answer already carried its data.
+writeback that arrives after the answer to a probe of its line is dropped,
+because the answer already carried its data.
 
 Ring
 ----

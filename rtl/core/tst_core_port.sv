@@ -106,6 +106,7 @@ module tst_core_port #(
   busy_line_t [ProbeEntries-1:0] probe_lines;
   busy_line_t [ProbeEntries+Probers-1:0] probe_held;
   busy_line_t [ProbeEntries-1:0] probe_issued;
+  busy_line_t [ProbeEntries-1:0] probe_asked;
   busy_line_t stage3_line;
 
   logic [CreditBits-1:0] hit_inflight;
@@ -234,6 +235,7 @@ module tst_core_port #(
     .probe_shown_valid_i(probe_valid_o),
     .probe_shown_addr_i (probe_o.addr),
     .probe_issued_i     (probe_issued),
+    .probe_asked_i      (probe_asked),
     .probe_lines_i      (probe_lines),
     .probe_req_valid_i  (probe_req_valid_i),
     .probe_req_i        (probe_req_i),
@@ -292,6 +294,7 @@ module tst_core_port #(
     .upd_ready_i(probe_upd_ready),
     .lines_o(probe_lines),
     .issued_o(probe_issued),
+    .asked_o(probe_asked),
     .error_o(probe_error)
   );
 

@@ -45,6 +45,7 @@ module tst_core_probe #(
 
   output tst_pkg::busy_line_t [PROBE_ENTRIES-1:0] lines_o,
   output tst_pkg::busy_line_t [PROBE_ENTRIES-1:0] issued_o,
+  output tst_pkg::busy_line_t [PROBE_ENTRIES-1:0] asked_o,
 
   output tst_pkg::error_event_t error_o
 );
@@ -272,13 +273,16 @@ module tst_core_probe #(
 
   assign probe_done_o = done_q;
 
-  // Lines held by the queue, and those already sent to the L1
+  // Lines held by the queue, those already sent to the L1, and those still
+  // waiting for the L1's answer
   always_comb begin
     for (int i = 0; i < PROBE_ENTRIES; i++) begin
       lines_o[i].valid  = in_window(head_q, tail_q, probe_idx_t'(i));
       lines_o[i].addr   = entry_q[i].addr;
       issued_o[i].valid = in_window(head_q, issue_q, probe_idx_t'(i));
       issued_o[i].addr  = entry_q[i].addr;
+      asked_o[i].valid  = in_window(answer_q, issue_q, probe_idx_t'(i));
+      asked_o[i].addr   = entry_q[i].addr;
     end
   end
 

@@ -2,7 +2,7 @@
 // its L1-present bit, two beat writes into the data array, and then the tag
 // write that clears the L1 bits and sets dirty. The channel never waits on a
 // request or a miss. A writeback whose L1-present bit is clear, or that was
-// accepted after a probe of its line went out, is dropped.
+// accepted after the L1 answered a probe of its line, is dropped.
 module tst_core_wb #(
   parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
   parameter type core_wb_t = tst_pkg::core_wb_t,
@@ -20,6 +20,7 @@ module tst_core_wb #(
   input logic probe_shown_valid_i,
   input tst_pkg::line_addr_t probe_shown_addr_i,
   input tst_pkg::busy_line_t [PROBE_ENTRIES-1:0] probe_issued_i,
+  input tst_pkg::busy_line_t [PROBE_ENTRIES-1:0] probe_asked_i,
   input tst_pkg::busy_line_t [PROBE_ENTRIES-1:0] probe_lines_i,
   input logic [tst_pkg::Probers-1:0] probe_req_valid_i,
   input tst_pkg::probe_req_t [tst_pkg::Probers-1:0] probe_req_i,
@@ -103,10 +104,22 @@ module tst_core_wb #(
   end
 
   // Beat intake. A first beat waits while a probe of its line is on the
-  // channel, because the L1 may already have answered it with this data.
+  // channel or waits for its answer. The L1 answers with this data only if
+  // the line is still in its writeback buffer when it answers, so taking the
+  // beats earlier could leave a clean answer and a dropped writeback.
+  logic probe_asked;
+
+  always_comb begin
+    probe_asked = 1'b0;
+    for (int i = 0; i < PROBE_ENTRIES; i++) begin
+      probe_asked |= probe_asked_i[i].valid && (probe_asked_i[i].addr == core_wb_i.addr);
+    end
+  end
+
   assign count = tail_q - head_q;
   assign fill_idx = expect_last_q ? wb_idx_t'(tail_q - 1'b1) : tail_q[PtrBits-1:0];
-  assign first_blocked = probe_shown_valid_i && (probe_shown_addr_i == core_wb_i.addr);
+  assign first_blocked = probe_asked ||
+      (probe_shown_valid_i && (probe_shown_addr_i == core_wb_i.addr));
   assign core_wb_ready_o = ready_en_q && active_i &&
       (expect_last_q || (32'(count) < WB_ENTRIES && !first_blocked));
   assign accept = core_wb_valid_i && core_wb_ready_o;
@@ -411,6 +424,9 @@ module tst_core_wb #(
       upd_o
   )))
   else $error("writeback tag write changed before it was taken");
+  a_no_beat_under_open_probe :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept && !expect_last_q |-> !probe_asked)
+  else $error("writeback taken while a probe of its line waits for the L1's answer");
   a_update_after_data :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       upd_valid_o |-> (&entry_q[done_idx].written))
