@@ -76,6 +76,11 @@ module tst_snoop_pool #(
   } track_t;
 
   typedef struct packed {
+    logic        valid;
+    victim_idx_t idx;
+  } moved_t;
+
+  typedef struct packed {
     slot_t      slot;
     line_data_t data;
   } line_buf_t;
@@ -85,6 +90,7 @@ module tst_snoop_pool #(
   desc_t            [      Slots-1:0]            desc_q;
   logic             [      Slots-1:0]            probe_wait_q;
   logic             [      Slots-1:0]            read_q;
+  moved_t           [      Slots-1:0]            moved_q;
   logic             [      Slots-1:0][Slots-1:0] older_q;
   logic             [      Slots-1:0][Slots-1:0] same_q;
 
@@ -132,10 +138,35 @@ module tst_snoop_pool #(
     return !d.victim_wait || victim_view_i[d.desc.victim].prepared;
   endfunction
 
+  // The way of an array read can be handed to the evict unit after the
+  // decision and then refilled. Such a read goes to the victim buffer once the
+  // entry is prepared. A slot notes the move one cycle late, which is safe
+  // because a refill waits for the capture.
+  function automatic moved_t moved(desc_t d, victim_view_t [CFG.VICTIMS-1:0] view);
+    moved_t r;
+    r = '0;
+    for (int v = 0; v < CFG.VICTIMS; v++) begin
+      if (d.desc.data_src == SRC_ARRAY && view[v].valid && view[v].addr == d.desc.addr &&
+          view[v].way == d.desc.way) begin
+        r.valid = 1'b1;
+        r.idx   = victim_idx_t'(v);
+      end
+    end
+    return r;
+  endfunction
+
+  function automatic logic moved_ready(moved_t m, victim_view_t [CFG.VICTIMS-1:0] view);
+    return !m.valid || view[m.idx].prepared;
+  endfunction
+
+  moved_t ins_moved;
+  assign ins_moved = moved(insert_i, victim_view_i);
+
   always_comb begin
     for (int i = 0; i < Slots; i++) begin
-      is_data[i]  = desc_q[i].desc.data_src != SRC_NONE;
-      eligible[i] = valid_q[i] && !probe_wait_q[i] && victim_ready(desc_q[i]) && (same_q[i] == '0);
+      is_data[i] = desc_q[i].desc.data_src != SRC_NONE;
+      eligible[i] = valid_q[i] && !probe_wait_q[i] && victim_ready(desc_q[i]) &&
+          moved_ready(moved_q[i], victim_view_i) && (same_q[i] == '0);
     end
   end
 
@@ -267,14 +298,15 @@ module tst_snoop_pool #(
   end
 
   // Data reads: the oldest waiting slot, else the one entering now
-  logic                credit;
-  logic  [  Slots-1:0] rd_sel;
-  logic                rd_old;
-  slot_t               ins_slot;
-  logic  [  Slots-1:0] ins_same;
-  logic                rd_new;
-  slot_t               rd_slot;
-  logic  [UseBits-1:0] in_use;
+  logic                 credit;
+  logic   [  Slots-1:0] rd_sel;
+  logic                 rd_old;
+  slot_t                ins_slot;
+  logic   [  Slots-1:0] ins_same;
+  logic                 rd_new;
+  slot_t                rd_slot;
+  logic   [UseBits-1:0] in_use;
+  moved_t               rd_moved;
 
   always_comb begin
     in_use = UseBits'(buf_cnt_q);
@@ -295,18 +327,20 @@ module tst_snoop_pool #(
       ins_same[i] = valid_q[i] && !leaving[i] && (desc_q[i].desc.addr == insert_i.desc.addr);
     end
     rd_new = insert_valid_i && credit && !rd_old && (insert_i.desc.data_src != SRC_NONE) &&
-             !insert_i.probe && victim_ready(insert_i) && (ins_same == '0);
+        !insert_i.probe && victim_ready(insert_i) && moved_ready(ins_moved, victim_view_i) &&
+        (ins_same == '0);
 
     rd_slot = rd_old ? encode(rd_sel) : ins_slot;
     rd_desc = rd_old ? desc_q[rd_slot] : insert_i;
+    rd_moved = rd_old ? moved_q[rd_slot] : ins_moved;
   end
 
   always_comb begin
     data_rd_o.valid  = rd_old || rd_new;
-    data_rd_o.src    = rd_desc.desc.data_src;
+    data_rd_o.src    = rd_moved.valid ? SRC_VICTIM : rd_desc.desc.data_src;
     data_rd_o.addr   = rd_desc.desc.addr;
     data_rd_o.way    = rd_desc.desc.way;
-    data_rd_o.victim = rd_desc.desc.victim;
+    data_rd_o.victim = rd_moved.valid ? rd_moved.idx : rd_desc.desc.victim;
   end
 
   // Probes go out in the order the slots were filled
@@ -373,6 +407,7 @@ module tst_snoop_pool #(
       desc_q       <= '0;
       probe_wait_q <= '0;
       read_q       <= '0;
+      moved_q      <= '0;
       older_q      <= '0;
       same_q       <= '0;
       probe_fifo_q <= '0;
@@ -409,11 +444,17 @@ module tst_snoop_pool #(
       if (rd_old) begin
         read_q[rd_slot] <= 1'b1;
       end
+      for (int i = 0; i < Slots; i++) begin
+        if (valid_q[i] && !read_q[i] && !moved_q[i].valid) begin
+          moved_q[i] <= moved(desc_q[i], victim_view_i);
+        end
+      end
       if (insert_valid_i) begin
         valid_q[ins_slot]      <= 1'b1;
         desc_q[ins_slot]       <= insert_i;
         probe_wait_q[ins_slot] <= insert_i.probe;
         read_q[ins_slot]       <= rd_new;
+        moved_q[ins_slot]      <= ins_moved;
         older_q[ins_slot]      <= valid_q & ~leaving;
         same_q[ins_slot]       <= ins_same;
       end
@@ -502,6 +543,20 @@ module tst_snoop_pool #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     buf_push |-> buf_cnt_q < (BufBits + 1)'(Buffers) || buf_pop)
   else $error("tst_snoop_pool: line buffer overflow");
+
+  moved_t rd_check;
+  assign rd_check = moved(rd_desc, victim_view_i);
+
+  a_array_read_not_victim :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    data_rd_o.valid && data_rd_o.src == SRC_ARRAY && rd_check.valid |->
+      !victim_view_i[rd_check.idx].prepared)
+  else $error("tst_snoop_pool: array read of line %h after its way was captured", data_rd_o.addr);
+
+  a_moved_line_captured :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    data_rd_o.valid && rd_moved.valid |-> victim_view_i[rd_moved.idx].state.prio)
+  else $error("tst_snoop_pool: line %h read from a victim entry without P", data_rd_o.addr);
 
   a_arrival_for_live_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
