@@ -6,7 +6,8 @@
 // fewer than 16, hands them to a COLLECT in the MSHR file. It frees once its
 // buffered line is no longer read by any message.
 module tst_evict #(
-  parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault
+  parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
+  parameter type ring_req_t = tst_pkg::ring_req_t
 ) (
   input logic              clk_i,
   input logic              rst_ni,
@@ -42,6 +43,10 @@ module tst_evict #(
   output logic                 collect_valid_o,
   output tst_pkg::mshr_alloc_t collect_o,
   input  logic                 collect_ready_i,
+
+  input logic      [tst_pkg::MaxRings-1:0] req_inject_valid_i,
+  input ring_req_t [tst_pkg::MaxRings-1:0] req_inject_i,
+  input logic      [tst_pkg::MaxRings-1:0] req_inject_ready_i,
 
   output tst_pkg::error_event_t  error_o,
   output tst_pkg::event_pulses_t events_o
@@ -444,7 +449,8 @@ module tst_evict #(
   // Victim messages go to the home stop, so the own stop ID is not needed, and
   // the L1's answer matters only for its dirty bit
   logic unused_inputs;
-  assign unused_inputs = ^{stop_id_i, probe_done_i.had_copy};
+  assign unused_inputs = ^{stop_id_i, probe_done_i.had_copy, req_inject_valid_i, req_inject_i,
+                           req_inject_ready_i};
 
 `ifndef SYNTHESIS
   logic [Entries-1:0] out_send_mask;

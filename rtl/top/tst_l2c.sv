@@ -478,7 +478,8 @@ module tst_l2c #(
 
   // Eviction and token return
   tst_evict #(
-    .CFG(CFG)
+    .CFG       (CFG),
+    .ring_req_t(ring_req_t)
   ) u_evict (
     .clk_i          (clk_i),
     .rst_ni         (rst_n),
@@ -507,6 +508,9 @@ module tst_l2c #(
     .collect_valid_o(collect_valid),
     .collect_o      (collect),
     .collect_ready_i(collect_ready),
+    .req_inject_valid_i(req_inject_valid),
+    .req_inject_i      (req_inject),
+    .req_inject_ready_i(req_inject_ready),
     .error_o        (errors[2*MaxRings+2]),
     .events_o       (events[2*MaxRings+2])
   );

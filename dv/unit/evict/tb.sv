@@ -35,6 +35,9 @@ module tb;
   logic collect_valid_o;
   mshr_alloc_t collect_o;
   logic collect_ready_i;
+  logic [MaxRings-1:0] req_inject_valid_i;
+  ring_req_t [MaxRings-1:0] req_inject_i;
+  logic [MaxRings-1:0] req_inject_ready_i;
   error_event_t error_o;
   event_pulses_t events_o;
 
@@ -68,6 +71,9 @@ module tb;
     .collect_valid_o(collect_valid_o),
     .collect_o      (collect_o),
     .collect_ready_i(collect_ready_i),
+    .req_inject_valid_i(req_inject_valid_i),
+    .req_inject_i      (req_inject_i),
+    .req_inject_ready_i(req_inject_ready_i),
     .error_o        (error_o),
     .events_o       (events_o)
   );
@@ -99,6 +105,9 @@ module tb;
   int unsigned stall_tag = 0;
   int unsigned stall_out = 0;
   int unsigned stall_collect = 0;
+  int unsigned stall_inject = 0;
+  int unsigned collect_delay = 2;
+  int unsigned rate_noise = 0;
   int unsigned probe_delay = 2;
   int unsigned capture_delay = 2;
   int unsigned rate_victim = 0;
@@ -126,6 +135,7 @@ module tb;
     bit dirty;
     bit capture_sent;
     bit capture_done;
+    bit handed;
     bit sent;
     bit claimed;
     int unsigned releases_due;
@@ -138,6 +148,8 @@ module tb;
   int unsigned home_data = 0;
   int unsigned home_tokens = 0;
   int unsigned collects = 0;
+  int unsigned collects_sent = 0;
+  int unsigned collects_dropped = 0;
   int unsigned claims = 0;
   int unsigned freed = 0;
 
@@ -192,6 +204,15 @@ module tb;
   } release_t;
 
   release_t release_pending[$];
+
+  // COLLECTs handed to the MSHR file and not yet injected
+  typedef struct {
+    int unsigned idx;
+    line_addr_t addr;
+    int unsigned delay;
+  } collect_t;
+
+  collect_t collect_pending[$];
 
   typedef struct {
     bit valid;
@@ -362,11 +383,30 @@ module tb;
         fail("collect with the wrong line or state");
       end
       if (!model[i].state.prio || model[i].state.tokens == 16) fail("collect for the wrong case");
-      model[i].sent = 1'b1;
+      model[i].handed = 1'b1;
       model[i].releases_due++;
       collects++;
-      release_pending.push_back('{idx: i, delay: 20 + rnd(40),
-                                ring: line_ring(CFG, model[i].addr)});
+      collect_pending.push_back('{idx: i, addr: model[i].addr, delay: collect_delay + rnd(4)});
+    end
+
+    // A COLLECT injected by the stop; the MSHR releases the entry once it completes
+    for (int r = 0; r < MaxRings; r++) begin
+      if (req_inject_valid_i[r] && req_inject_ready_i[r] && req_inject_i[r].kind == REQ_COLLECT) begin
+        i = entry_of(req_inject_i[r].addr);
+        if (i < 0 || !model[i].handed || model[i].sent || model[i].claimed) begin
+          fail($sformatf("COLLECT injected for line %h with no handed entry", req_inject_i[r].addr));
+        end else begin
+          model[i].sent = 1'b1;
+          collects_sent++;
+          for (int k = 0; k < collect_pending.size(); k++) begin
+            if (collect_pending[k].idx == i) begin
+              collect_pending.delete(k);
+              break;
+            end
+          end
+          release_pending.push_back('{idx: i, delay: 20 + rnd(40), ring: r});
+        end
+      end
     end
 
     // Releases and claims issued last cycle
@@ -379,6 +419,17 @@ module tb;
         i = int'(claim_i[r].idx);
         model[i].claimed = 1'b1;
         claims++;
+        if (model[i].handed) begin
+          // The MSHR drops a COLLECT that has nothing left to collect
+          for (int k = 0; k < collect_pending.size(); k++) begin
+            if (collect_pending[k].idx == i) begin
+              collect_pending.delete(k);
+              break;
+            end
+          end
+          model[i].releases_due--;
+          collects_dropped++;
+        end
         if (model[i].state.prio) begin
           model[i].releases_due++;
           release_pending.push_back('{idx: i, delay: 3 + rnd(10), ring: r});
@@ -398,7 +449,7 @@ module tb;
 
   // Sent at most once, never claimed, prepared, and not in the snoop pipeline
   task automatic check_send(int i, int r);
-    if (!model[i].valid || model[i].sent || model[i].claimed) begin
+    if (!model[i].valid || model[i].handed || model[i].sent || model[i].claimed) begin
       fail($sformatf("entry %0d sent twice or after a claim", i));
     end
     if (!model_prepared(i)) fail($sformatf("entry %0d sent before it was prepared", i));
@@ -493,6 +544,7 @@ module tb;
     end
 
     snoop_model();
+    inject_model();
 
     probe_ready_i   <= !chance(stall_probe);
     capture_ready_i <= !chance(stall_capture);
@@ -570,6 +622,64 @@ module tb;
     if (forced_busy.valid) busy_i[int'(line_ring(CFG, forced_busy.addr))][3] <= forced_busy;
   endtask
 
+  // The stop's request injections: due COLLECTs, offered while their line is
+  // not busy, and unrelated requests, some for victim lines
+  function automatic bit busy_next(line_addr_t addr);
+    for (int r = 0; r < MaxRings; r++) begin
+      for (int s = 0; s < SnoopStages; s++) begin
+        if (snoop_pipe[r][s].valid && snoop_pipe[r][s].addr == addr) return 1'b1;
+      end
+    end
+    return forced_busy.valid && forced_busy.addr == addr;
+  endfunction
+
+  task automatic inject_model();
+    int r;
+    bit [MaxRings-1:0] offered;
+    offered = '0;
+    req_inject_valid_i <= '0;
+    req_inject_i <= '0;
+    for (int k = 0; k < collect_pending.size(); k++) begin
+      if (collect_pending[k].delay > 0) collect_pending[k].delay--;
+    end
+    for (int k = 0; k < collect_pending.size(); k++) begin
+      r = int'(line_ring(CFG, collect_pending[k].addr));
+      if (collect_pending[k].delay == 0 && !offered[r] && !busy_next(collect_pending[k].addr)) begin
+        offered[r] = 1'b1;
+        req_inject_valid_i[r] <= 1'b1;
+        req_inject_i[r] <= '{
+            valid: 1'b1,
+            want: 1'b0,
+            mark: 1'b0,
+            addr: collect_pending[k].addr,
+            kind: REQ_COLLECT,
+            source: stop_id_i
+        };
+      end
+    end
+    for (r = 0; r < MaxRings; r++) begin
+      if (!offered[r] && rate_noise != 0 && chance(rate_noise)) begin
+        int i;
+        line_addr_t addr;
+        i = rnd(Victims);
+        addr = line_addr_t'({rnd(4096), 1'(r)});
+        if (model[i].valid && int'(line_ring(CFG, model[i].addr)) == r && chance(50)) begin
+          addr = model[i].addr;
+        end
+        req_inject_valid_i[r] <= 1'b1;
+        req_inject_i[r] <= '{
+            valid: 1'b1,
+            want: 1'b0,
+            mark: 1'b0,
+            addr: addr,
+            kind: chance(50) ? REQ_GETS : REQ_GETM,
+            source: stop_id_i
+        };
+      end
+      req_inject_ready_i[r] <= !chance(stall_inject);
+    end
+  endtask
+
   function automatic bit claim_pending(int i);
     for (int r = 0; r < MaxRings; r++) begin
       for (int s = 0; s < SnoopStages; s++) begin
@@ -642,6 +752,8 @@ module tb;
     probe_pending.delete();
     capture_pending.delete();
     release_pending.delete();
+    collect_pending.delete();
+    req_inject_valid_i <= '0;
     for (int r = 0; r < MaxRings; r++) begin
       for (int s = 0; s < SnoopStages; s++) snoop_pipe[r][s].valid = 1'b0;
     end
@@ -729,12 +841,54 @@ module tb;
     forced_busy = '0;
   endtask
 
+  // A request meets a victim k cycles after its COLLECT was handed to the MSHR
+  // file, which injects it 4 cycles after the hand-off unless the line is busy.
+  // Before the injection the entry answers and the COLLECT is dropped, after
+  // it the entry is no longer shown.
+  task automatic test_collect_window();
+    int i;
+    bit answered;
+    int unsigned claims_before;
+    collect_delay = 4;
+    for (int k = 0; k <= 8; k++) begin
+      line_addr_t addr;
+      addr = line_addr_t'(32'h500 + 32'(k) * 2);
+      victim_queue.push_back(make_victim(int'(addr), 9, 1'b1, 1'(k % 2), 1'b0));
+      i = -1;
+      while (i < 0 || !model[i].handed) begin
+        @(posedge clk_i);
+        i = entry_of(addr);
+      end
+      wait_cycles(k);
+      if (!view_o[i].unsent && !model[i].sent) begin
+        fail($sformatf("offset %0d: entry no longer shown before its COLLECT left", k));
+      end
+      answered = !model[i].sent;
+      claims_before = claims;
+      snoop_claim(i);
+      wait_quiet(500);
+      if (claims != claims_before + 32'(answered)) begin
+        fail($sformatf("offset %0d: %0d answers, expected %0d", k, claims - claims_before, answered));
+      end
+    end
+    if (collects != 9 || collects_sent + collects_dropped != 9 || collects_dropped != claims) begin
+      fail($sformatf("%0d collects, %0d injected, %0d dropped, %0d claims", collects, collects_sent,
+                     collects_dropped, claims));
+    end
+    if (collects_dropped == 0 || collects_sent == 0) begin
+      fail("the sweep did not reach both sides of the injection");
+    end
+  endtask
+
   task automatic random_knobs();
     stall_probe = rnd(40);
     stall_capture = rnd(40);
     stall_tag = rnd(40);
     stall_out = rnd(50);
     stall_collect = rnd(50);
+    stall_inject = rnd(50);
+    collect_delay = rnd(12);
+    rate_noise = rnd(30);
     probe_delay = 1 + rnd(6);
     capture_delay = 1 + rnd(6);
     rate_victim = 10 + rnd(50);
@@ -760,6 +914,8 @@ module tb;
     taken_count = 0;
     claims = 0;
     collects = 0;
+    collects_sent = 0;
+    collects_dropped = 0;
     home_data = 0;
     home_tokens = 0;
     test_random(2000);
@@ -777,6 +933,9 @@ module tb;
     tag_upd_ready_i = 1'b1;
     out_ready_i = '1;
     collect_ready_i = 1'b1;
+    req_inject_valid_i = '0;
+    req_inject_i = '0;
+    req_inject_ready_i = '1;
     forced_busy = '0;
     reset_dut();
     case (test_name)
@@ -784,12 +943,14 @@ module tb;
       "claims": test_claims();
       "full_buffer": test_full_buffer();
       "busy_hold": test_busy_hold();
+      "collect_window": test_collect_window();
       "reset_mid": test_reset_mid();
       "random": test_random(10000);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
-    $display("%s: %0d victims, %0d home with data, %0d home tokens, %0d collects, %0d claims",
-             test_name, taken_count, home_data, home_tokens, collects, claims);
+    $display("%s: %0d victims, %0d home with data, %0d home tokens, %0d collects (%0d injected, %0d dropped), %0d claims",
+             test_name, taken_count, home_data, home_tokens, collects, collects_sent,
+             collects_dropped, claims);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
