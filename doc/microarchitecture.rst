@@ -140,6 +140,11 @@ Channels
      - MSHR file
      - ``mshr_alloc_t``
      - valid/ready
+   * - request injection
+     - MSHR file, ring stop
+     - evict
+     - ``ring_req_t``
+     - the stop's valid/ready, observed only
    * - victim hand-over
      - core port
      - evict
@@ -222,6 +227,11 @@ A request is judged against, in this order: an outstanding MSHR for the line
 An allocated MSHR that is not yet outstanding does not change the answer, but
 the snoop engine sends it a holder note with the line's new state so that the
 MSHR's copy of its own line's tokens stays exact until its request leaves.
+
+A victim entry handed to a COLLECT stays unsent until the evict unit sees the
+stop inject that COLLECT. A request that passes in between is answered from
+the entry, and the holder note it sends leaves the COLLECT with no tokens, so
+the MSHR drops it instead of injecting it.
 
 Timing contracts between units
 ------------------------------

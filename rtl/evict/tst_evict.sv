@@ -3,7 +3,8 @@
 // the tags, back-invalidates the L1 and captures the line when it holds P,
 // and is then prepared. A prepared entry that no snoop has claimed sends its
 // tokens home (with P and the line when it holds all 16) or, holding P with
-// fewer than 16, hands them to a COLLECT in the MSHR file. It frees once its
+// fewer than 16, hands them to a COLLECT in the MSHR file. A handed entry is
+// still answered from until its COLLECT is injected. It frees once its
 // buffered line is no longer read by any message.
 module tst_evict #(
   parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
@@ -69,6 +70,7 @@ module tst_evict #(
     logic probe_wait;
     logic capture_wanted;
     logic capture_wait;
+    logic handed;
     logic sent;
     logic claimed;
     logic release_wait;
@@ -131,7 +133,8 @@ module tst_evict #(
       end
       holds_prio[i] = entry_q[i].state.prio;
       all_tokens[i] = holds_prio[i] && 32'(entry_q[i].state.tokens) == TokensPerLine;
-      ready_to_send[i] = prepared[i] && !entry_q[i].sent && !entry_q[i].claimed && !line_busy[i];
+      ready_to_send[i] = prepared[i] && !entry_q[i].handed && !entry_q[i].sent &&
+          !entry_q[i].claimed && !line_busy[i];
       free_now[i] = prepared[i] && (entry_q[i].sent || entry_q[i].claimed) &&
           !entry_q[i].release_wait;
     end
@@ -305,6 +308,23 @@ module tst_evict #(
     end
   end
 
+  // A handed COLLECT leaves with the stop's injection of its line. Until then
+  // a request that passes is answered from the entry, and the MSHR drops the
+  // COLLECT because nothing is left to collect.
+  logic [Entries-1:0] collect_left;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      collect_left[i] = 1'b0;
+      for (int r = 0; r < MaxRings; r++) begin
+        collect_left[i] |= req_inject_valid_i[r] && req_inject_ready_i[r] &&
+            req_inject_i[r].kind == REQ_COLLECT && req_inject_i[r].addr == entry_q[i].addr;
+      end
+      collect_left[i] &= entry_q[i].valid && entry_q[i].handed && !entry_q[i].sent &&
+          !entry_q[i].claimed;
+    end
+  end
+
   // Entry state
   error_event_t error_d;
 
@@ -362,6 +382,7 @@ module tst_evict #(
             probe_wait: 1'b0,
             capture_wanted: victim_i.state.prio || victim_i.state.dirty,
             capture_wait: 1'b0,
+            handed: 1'b0,
             sent: 1'b0,
             claimed: 1'b0,
             release_wait: 1'b0
@@ -407,11 +428,18 @@ module tst_evict #(
       end
 
       if (collect_valid_o && collect_ready_i) begin
-        entry_q[collect_idx].sent <= 1'b1;
+        entry_q[collect_idx].handed <= 1'b1;
         entry_q[collect_idx].release_wait <= 1'b1;
       end
 
-      // A claim with P sends the line, so a release will follow
+      for (int i = 0; i < Entries; i++) begin
+        if (collect_left[i]) begin
+          entry_q[i].sent <= 1'b1;
+        end
+      end
+
+      // A claim with P sends the line, so a release will follow. A handed
+      // entry already waits for one, and its dropped COLLECT sends none.
       for (int r = 0; r < MaxRings; r++) begin
         if (claim_i[r].valid) begin
           entry_q[claim_i[r].idx].claimed <= 1'b1;
@@ -449,8 +477,7 @@ module tst_evict #(
   // Victim messages go to the home stop, so the own stop ID is not needed, and
   // the L1's answer matters only for its dirty bit
   logic unused_inputs;
-  assign unused_inputs = ^{stop_id_i, probe_done_i.had_copy, req_inject_valid_i, req_inject_i,
-                           req_inject_ready_i};
+  assign unused_inputs = ^{stop_id_i, probe_done_i.had_copy};
 
 `ifndef SYNTHESIS
   logic [Entries-1:0] out_send_mask;
@@ -514,6 +541,35 @@ module tst_evict #(
       tag_upd_o
   )))
   else $error("tag invalidation changed before it was accepted");
+  logic [MaxRings-1:0] collect_injected;
+  logic [MaxRings-1:0][Entries-1:0] collect_owner;
+
+  always_comb begin
+    for (int r = 0; r < MaxRings; r++) begin
+      collect_injected[r] = req_inject_valid_i[r] && req_inject_ready_i[r] &&
+          req_inject_i[r].kind == REQ_COLLECT;
+      for (int i = 0; i < Entries; i++) begin
+        collect_owner[r][i] = entry_q[i].valid && entry_q[i].handed && !entry_q[i].sent &&
+            !entry_q[i].claimed && req_inject_i[r].addr == entry_q[i].addr;
+      end
+    end
+  end
+
+  for (genvar r = 0; r < MaxRings; r++) begin : g_collect_check
+    a_collect_has_entry :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) collect_injected[r] |-> $onehot(
+        collect_owner[r]
+    ))
+    else $error("COLLECT for line %h injected without a handed entry", req_inject_i[r].addr);
+  end
+
+  for (genvar r = 0; r < MaxRings; r++) begin : g_claim_check
+    a_claim_not_left :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        claim_i[r].valid |-> !collect_left[claim_i[r].idx])
+    else $error("victim %0d claimed in the cycle its COLLECT was injected", claim_i[r].idx);
+  end
+
   a_probe_order_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(fifo_ptr_t'(probe_tail_q - probe_head_q)) <= Entries)

@@ -847,8 +847,8 @@ module tb;
   // it the entry is no longer shown.
   task automatic test_collect_window();
     int i;
-    bit answered;
     int unsigned claims_before;
+    int unsigned sent_before;
     collect_delay = 4;
     for (int k = 0; k <= 8; k++) begin
       line_addr_t addr;
@@ -859,16 +859,17 @@ module tb;
         @(posedge clk_i);
         i = entry_of(addr);
       end
+      claims_before = claims;
+      sent_before = collects_sent;
       wait_cycles(k);
       if (!view_o[i].unsent && !model[i].sent) begin
         fail($sformatf("offset %0d: entry no longer shown before its COLLECT left", k));
       end
-      answered = !model[i].sent;
-      claims_before = claims;
       snoop_claim(i);
       wait_quiet(500);
-      if (claims != claims_before + 32'(answered)) begin
-        fail($sformatf("offset %0d: %0d answers, expected %0d", k, claims - claims_before, answered));
+      if ((claims - claims_before) + (collects_sent - sent_before) != 1) begin
+        fail($sformatf("offset %0d: %0d answers and %0d COLLECTs", k, claims - claims_before,
+                       collects_sent - sent_before));
       end
     end
     if (collects != 9 || collects_sent + collects_dropped != 9 || collects_dropped != claims) begin
