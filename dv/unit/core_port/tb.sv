@@ -201,6 +201,7 @@ module tb;
   int unsigned mshr_delay_min = 12;
   int unsigned mshr_delay_span = 30;
   bit mshr_merge_allowed = 1'b1;
+  bit wb_hold = 1'b0;
   bit mshr_probes = 1'b0;
   bit exact_latency = 1'b0;
   int unsigned pool_sets = 4;
@@ -1195,7 +1196,7 @@ module tb;
         l1[candidate] = line;
       end
     end
-    core_wb_valid_i <= wb_active;
+    core_wb_valid_i <= wb_active && !wb_hold;
     core_wb_i.addr  <= wb_addr;
     core_wb_i.last  <= (wb_beat == 1);
     core_wb_i.data  <= wb_data[wb_beat*BeatBits+:BeatBits];
@@ -1408,7 +1409,11 @@ module tb;
       mshr_view_i[i].outstanding <= mshr[i].valid;
       mshr_view_i[i].addr <= mshr[i].addr;
       mshr_view_i[i].way <= mshr[i].way;
-      mshr_view_i[i].kind <= (mshr[i].kind == ALLOC_GETS) ? REQ_GETS : REQ_GETM;
+      unique case (mshr[i].kind)
+        ALLOC_GETS: mshr_view_i[i].kind <= REQ_GETS;
+        ALLOC_GETM: mshr_view_i[i].kind <= REQ_GETM;
+        default: mshr_view_i[i].kind <= REQ_COLLECT;
+      endcase
       mshr_view_i[i].take_all <= 1'b0;
       mshr_view_i[i].take_prio <= 1'b0;
       mshr_view_i[i].take_copy <= 1'b0;
@@ -2072,6 +2077,74 @@ module tb;
     return beat_count.exists(addr) ? beat_count[addr] : 0;
   endfunction
 
+  // The L1's writeback of a line arrives after the back-invalidation that
+  // collected it, while the line's COLLECT is still in the MSHR file and its
+  // old way already holds another line. The writeback must be dropped: the
+  // COLLECT never gave the L1 a copy, and its way is not the line's any more.
+  task automatic test_wb_after_collect();
+    line_addr_t a;
+    line_addr_t b;
+    line_data_t stored;
+    int unsigned done_before;
+    int unsigned beats_before;
+    int unsigned waited;
+    int m;
+    a = pool_line(5, 1);
+    b = pool_line(5, 2);
+    stored = random_line();
+    install_line(a, 3, make_state(9, 1'b1, 1'b1, 1'b1), golden_of(a));
+    give_l1(a, L1_UNIQUE, 1'b1, stored);
+    golden[a] = stored;
+
+    // The L1 evicts the line and its writeback waits in the L1
+    wb_hold = 1'b1;
+    start_writeback(a);
+
+    // The L2 evicts it too: tokens leave the tags, the L1 answers from its buffer
+    tag_mem[set_of(a)][3].state.tokens = '0;
+    tag_mem[set_of(a)][3].state.prio = 1'b0;
+    done_before = probes_done;
+    ask_probe(PROBER_EVICT, a, 3, PROBE_INVALIDATE, 1'b0);
+    waited = 0;
+    while (probes_done == done_before && waited < 200) begin
+      @(posedge clk_i);
+      waited++;
+    end
+    if (data_mem[set_of(a)][3] != stored) fail("back-invalidation did not bring the dirty line");
+
+    // The COLLECT keeps the old way, which another line fills
+    m = -1;
+    for (int i = Mshrs - 1; i >= 0; i--) if (!mshr[i].valid) m = i;
+    mshr[m].valid = 1'b1;
+    mshr[m].addr = a;
+    mshr[m].way = 3;
+    mshr[m].kind = ALLOC_COLLECT;
+    mshr[m].data_in_array = 1'b0;
+    mshr[m].has_victim = 1'b0;
+    mshr[m].delay = 32'hffff_ffff;
+    mshr[m].installed = 1'b0;
+    mshr[m].count = Merges;
+    mshr[m].sent = 0;
+    mshr[m].beat = 0;
+    mshr[m].probe_after = 1'b0;
+    mshr[m].probing = 1'b0;
+    install_line(b, 3, make_state(16, 1'b1, 1'b1, 1'b1), golden_of(b));
+    give_l1(b, L1_UNIQUE, 1'b0, golden_of(b));
+    wait_cycles(4);
+
+    // The late writeback, then the COLLECT completes
+    beats_before = beat_writes_to(a);
+    wb_hold = 1'b0;
+    wait_cycles(40);
+    mshr[m].valid = 1'b0;
+    wait_quiet(300);
+    if (beat_writes_to(a) != beats_before) fail("late writeback written into another line's way");
+    if (data_mem[set_of(b)][3] != golden_of(b)) fail("another line's data overwritten");
+    if (!tag_mem[set_of(b)][3].state.l1_present || !tag_mem[set_of(b)][3].state.l1_unique) begin
+      fail("late writeback cleared another line's L1 bits");
+    end
+  endtask
+
   task automatic test_wb_order();
     line_addr_t a;
     line_data_t value;
@@ -2243,6 +2316,7 @@ module tb;
       "replay_grant": test_replay_grant();
       "writeback": test_writeback();
       "wb_order": test_wb_order();
+      "wb_after_collect": test_wb_after_collect();
       "probe_service": test_probe_service();
       "backpressure": test_backpressure();
       "reset_mid": test_reset_mid();
