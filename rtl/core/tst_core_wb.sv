@@ -145,7 +145,8 @@ module tst_core_wb #(
 
   // An MSHR can answer the L1 before its tag write lands, so while an MSHR
   // holds the line the L1 bit may not be set yet. The writeback is kept then
-  // and goes to the MSHR's way.
+  // and goes to the MSHR's way. A COLLECT never answers the L1, and its way
+  // may already hold another line, so it keeps no writeback.
   logic result_mshr;
   way_idx_t result_mshr_way;
 
@@ -153,7 +154,8 @@ module tst_core_wb #(
     result_mshr = 1'b0;
     result_mshr_way = '0;
     for (int m = 0; m < CFG.MSHRS; m++) begin
-      if (mshr_view_i[m].valid && mshr_view_i[m].addr == entry_q[lookup_idx_q].addr) begin
+      if (mshr_view_i[m].valid && mshr_view_i[m].kind != REQ_COLLECT &&
+          mshr_view_i[m].addr == entry_q[lookup_idx_q].addr) begin
         result_mshr = 1'b1;
         result_mshr_way = mshr_view_i[m].way;
       end
