@@ -881,6 +881,85 @@ module tb;
     end
   endtask
 
+  // Eight entries of every kind, with the outbound queue and the MSHR file
+  // refusing them, so the buffer stays full. Two snoops then free two
+  // entries, which take the two victims that waited, and everything drains.
+  task automatic test_full_mixed();
+    int i;
+    stall_out = 100;
+    stall_collect = 100;
+    probe_delay = 6;
+    victim_queue.push_back(make_victim(32'h601, 16, 1'b1, 1'b1, 1'b1));
+    victim_queue.push_back(make_victim(32'h602, 16, 1'b1, 1'b0, 1'b0));
+    victim_queue.push_back(make_victim(32'h603, 5, 1'b0, 1'b0, 1'b1));
+    victim_queue.push_back(make_victim(32'h604, 3, 1'b0, 1'b0, 1'b0));
+    victim_queue.push_back(make_victim(32'h605, 9, 1'b1, 1'b1, 1'b0));
+    victim_queue.push_back(make_victim(32'h606, 12, 1'b1, 1'b0, 1'b1));
+    victim_queue.push_back(make_victim(32'h607, 1, 1'b1, 1'b0, 1'b0));
+    victim_queue.push_back(make_victim(32'h608, 15, 1'b0, 1'b0, 1'b1));
+    victim_queue.push_back(make_victim(32'h609, 16, 1'b1, 1'b0, 1'b0));
+    victim_queue.push_back(make_victim(32'h60a, 4, 1'b0, 1'b0, 1'b0));
+    wait_cycles(80);
+    if (taken_count != Victims || victim_ready_o || !victim_valid_i) begin
+      fail($sformatf("%0d victims taken with the buffer full", taken_count));
+    end
+    for (int k = 0; k < Victims; k++) begin
+      if (!model_prepared(k) || !view_o[k].unsent) fail($sformatf("entry %0d not held", k));
+    end
+
+    // A snoop for a victim without P and one for a COLLECT victim
+    snoop_claim(entry_of(34'h604));
+    snoop_claim(entry_of(34'h605));
+    wait_cycles(40);
+    if (taken_count != Victims + 2) begin
+      fail($sformatf("%0d victims taken after two claims", taken_count));
+    end
+
+    stall_out = 0;
+    stall_collect = 0;
+    wait_quiet(1000);
+    if (claims != 2 || home_data != 3 || home_tokens != 3 || collects != 2) begin
+      fail($sformatf("%0d claims, %0d data, %0d token and %0d collect messages", claims,
+                     home_data, home_tokens, collects));
+    end
+  endtask
+
+  // A victim message or COLLECT that its taker refuses is still on offer when
+  // a request for its line passes, as when an eviction with P crosses a
+  // request. The offer is withdrawn while the line is busy, the request takes
+  // the victim, and nothing is sent for it.
+  task automatic test_offer_withdrawn();
+    int i;
+    line_addr_t addr;
+    stall_out = 100;
+    stall_collect = 100;
+    for (int k = 0; k < 2; k++) begin
+      addr = line_addr_t'(32'h701 + 32'(k));
+      victim_queue.push_back(make_victim(int'(addr), k == 0 ? 16 : 9, 1'b1, 1'b1, 1'b0));
+      i = -1;
+      while (i < 0 || !(collect_valid_o || out_valid_o[line_ring(CFG, addr)])) begin
+        @(posedge clk_i);
+        i = entry_of(addr);
+      end
+      wait_cycles(3);
+      snoop_claim(i);
+      repeat (8) begin
+        @(posedge clk_i);
+        if (line_busy(addr) && ((collect_valid_o && collect_o.addr == addr) ||
+                                (out_valid_o[line_ring(CFG, addr)] &&
+                                 out_o[line_ring(CFG, addr)].addr == addr))) begin
+          fail($sformatf("line %h offered while it is busy", addr));
+        end
+      end
+    end
+    stall_out = 0;
+    stall_collect = 0;
+    wait_quiet(500);
+    if (claims != 2 || collects != 0 || home_data != 0) begin
+      fail($sformatf("%0d claims, %0d COLLECTs, %0d data messages", claims, collects, home_data));
+    end
+  endtask
+
   task automatic random_knobs();
     stall_probe = rnd(40);
     stall_capture = rnd(40);
@@ -945,6 +1024,8 @@ module tb;
       "full_buffer": test_full_buffer();
       "busy_hold": test_busy_hold();
       "collect_window": test_collect_window();
+      "full_mixed": test_full_mixed();
+      "offer_withdrawn": test_offer_withdrawn();
       "reset_mid": test_reset_mid();
       "random": test_random(10000);
       default: fail($sformatf("unknown test %s", test_name));
