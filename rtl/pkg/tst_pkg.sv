@@ -265,6 +265,18 @@ package tst_pkg;
     line_addr_t addr;
   } busy_line_t;
 
+  // Lines with a data message in an outbound queue, one bit per group of lines.
+  // Bit 0 of a line address picks the ring, so the group starts at bit 1.
+  localparam int unsigned QueuedGroups = 32;
+  localparam int unsigned QueuedGroupBits = $clog2(QueuedGroups);
+
+  typedef logic [QueuedGroups-1:0] queued_lines_t;
+  typedef logic [QueuedGroupBits-1:0] queued_group_t;
+
+  function automatic queued_group_t queued_group(line_addr_t addr);
+    return addr[QueuedGroupBits:1];
+  endfunction
+
   // MSHR state seen by the stop, the snoop engine and the core port
   typedef struct packed {
     logic valid;

@@ -25,6 +25,7 @@ module tst_snoop_engine #(
   output logic                                                 data_inject_valid_o,
   output ring_data_t                                           data_inject_o,
   input  logic                                                 data_inject_ready_i,
+  output tst_pkg::queued_lines_t                               queued_o,
   // tag array, snoop copy
   output tst_pkg::busy_line_t                                  tag_rd_o,
   input  tst_pkg::tag_way_t         [            CFG.WAYS-1:0] tag_rd_ways_i,
@@ -206,7 +207,10 @@ module tst_snoop_engine #(
     .pool_free_i      (pool_free),
     .pool_count_i     (pool_count),
     .insert_valid_o   (insert_valid),
-    .insert_o         (insert)
+    .insert_o         (insert),
+    .data_left_i      (data_inject_valid_o && data_inject_ready_i),
+    .data_left_addr_i (data_inject_o.addr),
+    .queued_o         (queued_o)
   );
 
   // Issue window

@@ -1,7 +1,9 @@
 // Outbound queue of one ring: takes one descriptor a cycle, the pipeline's
 // first and the MSHR file's or the evict unit's in the cycles it leaves free,
 // and keeps them in decision order in a RAM until the issue window has room.
-// A descriptor that finds the RAM empty goes straight to the window.
+// A descriptor that finds the RAM empty goes straight to the window. The queue
+// also keeps, in flops, which line groups have a data message queued or in the
+// window, so the MSHR file can hold local requests behind them.
 module tst_snoop_outq #(
   parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
   parameter type desc_t = tst_snoop_pkg::snoop_desc_t,
@@ -34,7 +36,11 @@ module tst_snoop_outq #(
   input  logic                   [                  PoolBits-1:0] pool_free_i,
   input  logic                   [                  PoolBits-1:0] pool_count_i,
   output logic                                                    insert_valid_o,
-  output desc_t                                                   insert_o
+  output desc_t                                                   insert_o,
+  // data messages injected, and the lines still queued
+  input  logic                                                    data_left_i,
+  input  tst_pkg::line_addr_t                                     data_left_addr_i,
+  output tst_pkg::queued_lines_t                                  queued_o
 );
 
   import tst_pkg::*;
@@ -197,7 +203,61 @@ module tst_snoop_outq #(
     end
   end
 
+  // Queued data messages per line group. A group bit is set from the cycle
+  // after the push until the cycle after the last of its messages left, which
+  // keeps the bit a flop and the request injection off the push path.
+  localparam int unsigned HeldBits = $clog2(Depth + 1);
+
+  logic          [QueuedGroups-1:0][HeldBits-1:0] held_q;
+  logic          [QueuedGroups-1:0][HeldBits-1:0] held_d;
+  queued_lines_t                                  queued_q;
+  logic                                           data_push;
+
+  assign data_push = push_valid_o && (push_o.desc.data_src != SRC_NONE);
+
+  always_comb begin
+    for (int g = 0; g < QueuedGroups; g++) begin
+      held_d[g] = held_q[g];
+      if (data_push && (queued_group(push_o.desc.addr) == queued_group_t'(g))) begin
+        held_d[g] = held_d[g] + HeldBits'(1);
+      end
+      if (data_left_i && (queued_group(data_left_addr_i) == queued_group_t'(g))) begin
+        held_d[g] = held_d[g] - HeldBits'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q   <= '0;
+      queued_q <= '0;
+    end else begin
+      held_q <= held_d;
+      for (int g = 0; g < QueuedGroups; g++) begin
+        queued_q[g] <= held_d[g] != '0;
+      end
+    end
+  end
+
+  assign queued_o = queued_q;
+
 `ifndef SYNTHESIS
+  logic left_group_held;
+  logic push_group_full;
+  always_comb begin
+    left_group_held = held_q[queued_group(data_left_addr_i)] != '0;
+    push_group_full = held_q[queued_group(push_o.desc.addr)] == HeldBits'(Depth);
+  end
+
+  a_data_left_was_queued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) data_left_i |-> left_group_held)
+  else
+    $error("tst_snoop_outq: data message for line %h left without being counted", data_left_addr_i);
+
+  a_data_count_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) data_push |-> !push_group_full)
+  else $error("tst_snoop_outq: queued data count of line %h overflows", push_o.desc.addr);
+
   a_queue_within_protocol_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) total <= (CountBits + 1)'(Depth))
   else $error("tst_snoop_outq: %0d descriptors queued, bound is %0d", total, Depth);

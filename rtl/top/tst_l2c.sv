@@ -70,6 +70,7 @@ module tst_l2c #(
 
   // Channels
   busy_line_t  [MaxRings-1:0][SnoopStages-1:0] busy;
+  queued_lines_t [MaxRings-1:0]                queued;
   mshr_view_t  [CFG.MSHRS-1:0]                 mshr_view;
   victim_view_t [CFG.VICTIMS-1:0]              victim_view;
 
@@ -229,6 +230,7 @@ module tst_l2c #(
         .data_inject_valid_o(data_inject_valid[r]),
         .data_inject_o      (data_inject[r]),
         .data_inject_ready_i(data_inject_ready[r]),
+        .queued_o           (queued[r]),
         .tag_rd_o           (snoop_tag_rd[r]),
         .tag_rd_ways_i      (snoop_tag_ways[r]),
         .tag_wr_o           (snoop_tag_wr[r]),
@@ -260,6 +262,7 @@ module tst_l2c #(
       assign ring_data_o[r]                      = '0;
       assign snoop_req[r]                        = '0;
       assign busy[r]                             = '0;
+      assign queued[r]                           = '0;
       assign ret[r]                              = '0;
       assign ret_room[r]                         = 1'b0;
       assign take_tok[r]                         = '0;
@@ -381,6 +384,7 @@ module tst_l2c #(
     .record_i          (mshr_record),
     .holder_i          (mshr_holder),
     .busy_i            (busy),
+    .queued_i          (queued),
     .victim_view_i     (victim_view),
     .req_inject_valid_o(req_inject_valid),
     .req_inject_o      (req_inject),

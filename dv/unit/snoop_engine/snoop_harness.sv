@@ -57,6 +57,7 @@ module snoop_harness #(
   logic                               data_valid;
   ring_data_t                         data_msg;
   logic                               data_ready;
+  queued_lines_t                      queued;
   busy_line_t                         tag_rd;
   tag_way_t         [       Ways-1:0] tag_ways;
   snoop_tag_write_t                   tag_wr;
@@ -99,6 +100,7 @@ module snoop_harness #(
     .data_inject_valid_o(data_valid),
     .data_inject_o      (data_msg),
     .data_inject_ready_i(data_ready),
+    .queued_o           (queued),
     .tag_rd_o           (tag_rd),
     .tag_rd_ways_i      (tag_ways),
     .tag_wr_o           (tag_wr),
@@ -258,6 +260,7 @@ module snoop_harness #(
   int               n_same_line;
   int               n_own;
   int               n_first_access;
+  int               n_queued_group;
   int               max_pending;
   int               last_req_line;
   logic             was_empty;
@@ -306,6 +309,18 @@ module snoop_harness #(
     x = x ^ (x << 5);
     rng_q = x;
     return (hi <= lo) ? lo : lo + int'(x % 32'(hi - lo + 1));
+  endfunction
+
+  // Line groups with a data message queued, from the model's queues
+  function automatic queued_lines_t queued_model();
+    queued_lines_t q;
+    q = '0;
+    for (int i = 0; i < Lines; i++) begin
+      for (int k = 0; k < line_q[i].size(); k++) begin
+        if (msgs[line_q[i][k]].is_data) q[lines[i].addr[QueuedGroupBits:1]] = 1'b1;
+      end
+    end
+    return q;
   endfunction
 
   function automatic void fail(string what);
@@ -935,6 +950,14 @@ module snoop_harness #(
     end else begin
       op_t next_op;
       cycle++;
+
+      // Queued data lines as of the last cycle's pushes and injections
+      if (queued !== queued_model()) begin
+        fail($sformatf("queued data lines %h, expected %h", queued, queued_model()));
+      end
+      for (int g = 0; g < QueuedGroups; g++) begin
+        if (queued[g]) n_queued_group++;
+      end
 
       // Snoop writes land in the tag array model at this edge
       if (tag_wr.valid) begin
@@ -1669,6 +1692,7 @@ module snoop_harness #(
     n_same_line = 0;
     n_own = 0;
     n_first_access = 0;
+    n_queued_group = 0;
     max_pending = 0;
     last_req_line = -1;
     was_empty = 1'b0;

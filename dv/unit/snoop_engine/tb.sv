@@ -109,6 +109,12 @@ module tb;
            g_ring[1].u_harness.n_free, g_ring[1].u_harness.n_same_line, g_ring[1].u_harness.n_own,
            g_ring[1].u_harness.n_first_access, g_ring[1].u_harness.max_pending);
 
+    // Only the probe bypass test sends no data
+    if (test != 2) begin
+      need(0, "cycles with a queued data line", g_ring[0].u_harness.n_queued_group, 1);
+      need(1, "cycles with a queued data line", g_ring[1].u_harness.n_queued_group, 1);
+    end
+
     g_ring[0].u_harness.print_latency();
     g_ring[1].u_harness.print_latency();
 
