@@ -34,6 +34,7 @@ module tst_mshr_file #(
   input tst_pkg::mshr_record_t [tst_pkg::MaxRings-1:0] record_i,
   input tst_pkg::mshr_holder_t [tst_pkg::MaxRings-1:0] holder_i,
   input tst_pkg::busy_line_t [tst_pkg::MaxRings-1:0][tst_pkg::SnoopStages-1:0] busy_i,
+  input tst_pkg::queued_lines_t [tst_pkg::MaxRings-1:0] queued_i,
   input tst_pkg::victim_view_t [CFG.VICTIMS-1:0] victim_view_i,
   output logic [tst_pkg::MaxRings-1:0] req_inject_valid_o,
   output ring_req_t [tst_pkg::MaxRings-1:0] req_inject_o,
@@ -313,10 +314,18 @@ module tst_mshr_file #(
   end
 
   // ---------------------------------------------------------------------------
-  // Request injection, per ring
+  // Request injection, per ring. A request waits while its stop's outbound
+  // queue holds a data message for its line group (local order).
   // ---------------------------------------------------------------------------
   logic [Rings-1:0] inject_valid;
   entry_idx_t [Rings-1:0] inject_idx;
+  entry_mask_t behind_data;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      behind_data[i] = queued_i[ring_of[i]][queued_group(addr_of[i])];
+    end
+  end
 
   for (genvar r = 0; r < Rings; r++) begin : g_inject
     entry_mask_t req;
@@ -326,7 +335,7 @@ module tst_mshr_file #(
     assign inject_valid[r] = valid;
     assign inject_idx[r] = idx;
 
-    assign req = inject_req & ((r == 0) ? ~ring_of : ring_of);
+    assign req = inject_req & ~behind_data & ((r == 0) ? ~ring_of : ring_of);
 
     tst_mshr_arbiter #(
       .CFG(CFG)
@@ -850,6 +859,10 @@ module tst_mshr_file #(
     a_out_not_busy :
     assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o[r] |-> !out_busy)
     else $error("tst_mshr_file: push on ring %0d for a busy line", r);
+    a_inject_not_behind_data :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_inject_valid_o[r] |-> !queued_i[r][queued_group(req_inject_o[r].addr)])
+    else $error("tst_mshr_file: request on ring %0d behind a queued data message", r);
     a_inject_not_busy :
     assert property (@(posedge clk_i) disable iff (!rst_ni) req_inject_valid_o[r] |-> !inject_busy)
     else $error("tst_mshr_file: request on ring %0d for a busy line", r);

@@ -100,6 +100,7 @@ module tst_mshr_file_env #(
     .record_i          (record),
     .holder_i          (holder),
     .busy_i            (busy),
+    .queued_i          ('0),
     .victim_view_i     ('0),
     .req_inject_valid_o(inject_valid),
     .req_inject_o      (inject),
