@@ -61,6 +61,7 @@ module tst_snoop_engine #(
   import tst_snoop_pkg::*;
 
   localparam int unsigned Returns = CFG.RETURN_ENTRIES;
+  localparam int unsigned OpenEntries = tst_snoop_pkg::open_table_size(CFG);
 
   // Return buffer
   return_entry_t [   Returns-1:0] ret_entries;
@@ -100,6 +101,7 @@ module tst_snoop_engine #(
   logic                          push_valid;
   snoop_desc_t                   push;
   open_merge_t                   open_merge;
+  logic        [OpenEntries-1:0] open_merge_mask;
   logic        [OpenEntries-1:0] open_release;
   open_entry_t [OpenEntries-1:0] open_entries;
   logic                          open_free_valid;
@@ -119,6 +121,7 @@ module tst_snoop_engine #(
     .push_valid_i(push_valid),
     .push_i      (push),
     .merge_i     (open_merge),
+    .merge_mask_i(open_merge_mask),
     .free_i      (open_release),
     .entries_o   (open_entries),
     .free_valid_o(open_free_valid),
@@ -170,6 +173,7 @@ module tst_snoop_engine #(
     .open_free_valid_i (open_free_valid),
     .open_free_idx_i   (open_free_idx),
     .open_merge_o      (open_merge),
+    .open_merge_mask_o (open_merge_mask),
     .push_valid_o      (pipe_push_valid),
     .push_o            (pipe_push),
     .answer_o          (pipe_answer),

@@ -2,17 +2,16 @@
 // answer of its own: messages with P, reads-only hand-ons, and victim messages
 // and returns that a writer turns round to itself. An entry is allocated when
 // its message is pushed and freed when the message is injected. A hand-on
-// stops taking readers once a later message for its line is queued.
+// stops taking readers once a later message for its line is queued. The table
+// has an entry for every message of this kind that can be queued at once, so a
+// passing request always finds the message it extends.
 module tst_snoop_open #(
-  /* verilator lint_off UNUSEDPARAM */
-  // The table is sized by the engine, not by the build
   parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
-  /* verilator lint_on UNUSEDPARAM */
   parameter int unsigned RING = 0,
   parameter type desc_t = tst_snoop_pkg::snoop_desc_t,
   parameter type open_entry_t = tst_snoop_pkg::open_entry_t,
   parameter type open_merge_t = tst_snoop_pkg::open_merge_t,
-  localparam int unsigned Entries = tst_snoop_pkg::OpenEntries,
+  localparam int unsigned Entries = tst_snoop_pkg::open_table_size(CFG),
   localparam int unsigned IdxBits = tst_snoop_pkg::OpenIdxBits
 ) (
   input  logic                            clk_i,
@@ -24,6 +23,7 @@ module tst_snoop_open #(
   input  desc_t                           push_i,
   /* verilator lint_on UNUSEDSIGNAL */
   input  open_merge_t                     merge_i,
+  input  logic              [Entries-1:0] merge_mask_i,
   input  logic              [Entries-1:0] free_i,
   output open_entry_t       [Entries-1:0] entries_o,
   output logic                            free_valid_o,
@@ -35,27 +35,47 @@ module tst_snoop_open #(
 
   localparam logic RingDir = (RING == 1);
 
+  // Build check
+  if (Entries > (1 << IdxBits)) begin : g_bad_size
+    $error("tst_snoop_open: %0d entries do not fit the descriptor's index", Entries);
+  end
+
   open_entry_t [Entries-1:0] entry_q;
+  logic        [  IdxBits:0] free_count_q;
 
   logic        [Entries-1:0] same_line;
   logic        [Entries-1:0] further;
   open_kind_e                push_kind;
 
-  // Allocation slot and room
+  // Allocation slot
   always_comb begin
     free_valid_o = 1'b0;
     free_idx_o   = '0;
-    free_count_o = '0;
     for (int i = Entries - 1; i >= 0; i--) begin
       if (!entry_q[i].valid) begin
         free_valid_o = 1'b1;
         free_idx_o   = IdxBits'(i);
       end
     end
-    for (int i = 0; i < Entries; i++) begin
-      free_count_o = free_count_o + (IdxBits + 1)'(!entry_q[i].valid);
+  end
+
+  // The room the evict and MSHR pushes see is a cycle old, because counting
+  // every entry would otherwise sit in their ready path. They keep a reserve
+  // of OpenReserve entries, far more than a cycle can use.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_count_q <= (IdxBits + 1)'(Entries);
+    end else begin
+      logic [IdxBits:0] count;
+      count = '0;
+      for (int i = 0; i < Entries; i++) begin
+        count = count + (IdxBits + 1)'(!entry_q[i].valid);
+      end
+      free_count_q <= count;
     end
   end
+
+  assign free_count_o = free_count_q;
 
   // Furthest of the two by ring distance from this stop
   always_comb begin
@@ -78,10 +98,12 @@ module tst_snoop_open #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      entry_q <= '0;
+      for (int i = 0; i < Entries; i++) begin
+        entry_q[i] <= '0;
+      end
     end else begin
       for (int i = 0; i < Entries; i++) begin
-        if (merge_i.mask[i]) begin
+        if (merge_mask_i[i]) begin
           case (entry_q[i].kind)
             OPEN_PRIO: begin
               if (further[i]) begin
@@ -155,7 +177,7 @@ module tst_snoop_open #(
   else $error("tst_snoop_open: second priority message queued for line %h", push_i.desc.addr);
 
   a_merge_into_open_entry :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (merge_i.mask & ~valid_open) == '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (merge_mask_i & ~valid_open) == '0)
   else $error("tst_snoop_open: merge into a closed entry");
 
   a_free_of_valid_entry :
@@ -163,7 +185,7 @@ module tst_snoop_open #(
   else $error("tst_snoop_open: free of an empty entry");
 
   a_no_merge_on_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (free_i & merge_i.mask) == '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (free_i & merge_mask_i) == '0)
   else $error("tst_snoop_open: merge into a message that is leaving");
 
 `endif

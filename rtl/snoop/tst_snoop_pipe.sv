@@ -16,7 +16,7 @@ module tst_snoop_pipe #(
   parameter type return_entry_t = tst_snoop_pkg::return_entry_t,
   localparam int unsigned Returns = CFG.RETURN_ENTRIES,
   localparam int unsigned RetIdxBits = tst_snoop_pkg::RetIdxBits,
-  localparam int unsigned OpenEntries = tst_snoop_pkg::OpenEntries,
+  localparam int unsigned OpenEntries = tst_snoop_pkg::open_table_size(CFG),
   localparam int unsigned OpenIdxBits = tst_snoop_pkg::OpenIdxBits
 ) (
   input  logic                                                 clk_i,
@@ -55,6 +55,7 @@ module tst_snoop_pipe #(
   input  logic                                                 open_free_valid_i,
   input  logic                      [         OpenIdxBits-1:0] open_free_idx_i,
   output open_merge_t                                          open_merge_o,
+  output logic                      [         OpenEntries-1:0] open_merge_mask_o,
   // outbound queue
   output logic                                                 push_valid_o,
   output desc_t                                                push_o,
@@ -446,13 +447,13 @@ module tst_snoop_pipe #(
     victim_claim_o.valid = from_victim;
     victim_claim_o.idx = victim_idx;
 
-    open_merge_o.mask = '0;
+    open_merge_mask_o = '0;
     if (joins_prio) begin
-      open_merge_o.mask = prio_hit;
+      open_merge_mask_o = prio_hit;
     end else if (joins_hand_on) begin
-      open_merge_o.mask = hand_on_hit;
+      open_merge_mask_o = hand_on_hit;
     end else if (answers && is_write) begin
-      open_merge_o.mask = turn_hit;
+      open_merge_mask_o = turn_hit;
     end
     open_merge_o.source = s1_source;
     open_merge_o.write = is_write;

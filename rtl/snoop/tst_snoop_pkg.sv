@@ -5,10 +5,17 @@ package tst_snoop_pkg;
   localparam int unsigned PoolEntries = 8;
   localparam int unsigned PoolIdxBits = $clog2(PoolEntries);
 
-  // Queued messages that passing requests still change
-  localparam int unsigned OpenEntries = 16;
-  localparam int unsigned OpenIdxBits = $clog2(OpenEntries);
+  // Queued messages that passing requests still change. Every such message
+  // answers an outstanding request of another agent, or goes home from a
+  // victim entry or a return buffer entry that stays allocated until it has
+  // left, so the table is sized to that sum and never fills. Indices are sized
+  // for the largest build.
+  localparam int unsigned OpenIdxBits = 8;
   localparam int unsigned OpenReserve = 4;
+
+  function automatic int unsigned open_table_size(tst_pkg::tst_cfg_t cfg);
+    return (tst_pkg::cfg_agents(cfg) - 1) * cfg.MSHRS + cfg.VICTIMS + cfg.RETURN_ENTRIES;
+  endfunction
 
   // Lines read from the data array and not yet injected
   localparam int unsigned DataBuffers = 2;
@@ -54,9 +61,8 @@ package tst_snoop_pkg;
   } open_entry_t;
 
   typedef struct packed {
-    logic [OpenEntries-1:0] mask;
-    tst_pkg::stop_id_t      source;
-    logic                   write;
+    tst_pkg::stop_id_t source;
+    logic              write;
   } open_merge_t;
 
   // A return waiting in the buffer; a queued one waits for its re-injection

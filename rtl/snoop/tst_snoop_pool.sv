@@ -12,7 +12,7 @@ module tst_snoop_pool #(
   parameter type open_entry_t = tst_snoop_pkg::open_entry_t,
   localparam int unsigned Slots = tst_snoop_pkg::PoolEntries,
   localparam int unsigned SlotBits = tst_snoop_pkg::PoolIdxBits,
-  localparam int unsigned OpenEntries = tst_snoop_pkg::OpenEntries
+  localparam int unsigned OpenEntries = tst_snoop_pkg::open_table_size(CFG)
 ) (
   input  logic                                                      clk_i,
   input  logic                                                      rst_ni,
@@ -348,12 +348,11 @@ module tst_snoop_pool #(
   assign free_pop        = free_wr_valid_o && free_wr_ready_i;
 
   always_comb begin
-    open_free_o = '0;
-    if (data_go && head_desc.open_valid) begin
-      open_free_o[head_desc.open_idx] = 1'b1;
-    end
-    if (tok_go && tok_desc.open_valid) begin
-      open_free_o[tok_desc.open_idx] = 1'b1;
+    for (int i = 0; i < OpenEntries; i++) begin
+      open_free_o[i] = (data_go && head_desc.open_valid &&
+                        (head_desc.open_idx == tst_snoop_pkg::open_idx_t'(i))) ||
+                       (tok_go && tok_desc.open_valid &&
+                        (tok_desc.open_idx == tst_snoop_pkg::open_idx_t'(i)));
     end
   end
 

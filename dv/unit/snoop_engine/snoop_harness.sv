@@ -29,6 +29,7 @@ module snoop_harness #(
   localparam int TestReturns = 5;
   localparam int TestHandOn = 6;
   localparam int TestRandom = 7;
+  localparam int TestOpenBurst = 8;
 
   localparam int unsigned Lines = 48;
   localparam int unsigned Sets = CFG.SETS;
@@ -39,9 +40,13 @@ module snoop_harness #(
   localparam int unsigned MaxMsgs = 4096;
   localparam stop_id_t StopId = 4'd1;
   localparam int unsigned WalkCycles = 6;
-  // Priority-token answers queued at once stay below the engine's open-message
-  // table (a documented limit of the design)
+  // Messages that passing requests extend, queued at once. The burst test goes
+  // up to the protocol bound the engine's table is sized to, minus the requests
+  // still in flight, and the others stay well below it.
+  localparam int OpenBound = int'(tst_snoop_pkg::open_table_size(CFG));
   localparam int PrioLimit = 10;
+  localparam int BurstLimit = OpenBound - 4;
+  localparam int QueueLimit = 56;
 
   // ---------------------------------------------------------------------------
   // Engine
@@ -262,6 +267,7 @@ module snoop_harness #(
   int               n_first_access;
   int               n_queued_group;
   int               max_pending;
+  int               max_open;
   int               last_req_line;
   logic             was_empty;
   logic             claimed              [        Victims];
@@ -472,6 +478,7 @@ module snoop_harness #(
     end
     n = pending_msgs(1'b0);
     if (n > max_pending) max_pending = n;
+    if (pending_msgs(1'b1) > max_open) max_open = pending_msgs(1'b1);
     msgs[id].alone = n == 1;
   endtask
 
@@ -1333,6 +1340,10 @@ module snoop_harness #(
         tok_ready  <= stop_i || ((cycle % 700) > 450 && 1'(rnd(0, 1)));
         data_ready <= stop_i || ((cycle % 700) > 450 && 1'(rnd(0, 1)));
       end
+      TestOpenBurst: begin
+        tok_ready  <= stop_i || ((cycle % 400) >= 300 && 1'(rnd(0, 1)));
+        data_ready <= stop_i || ((cycle % 400) >= 300 && 1'(rnd(0, 1)));
+      end
       default: begin
         tok_ready  <= stop_i || (rnd(0, 99) < rate_ready);
         data_ready <= stop_i || (rnd(0, 99) < rate_ready);
@@ -1382,6 +1393,7 @@ module snoop_harness #(
         TestPressure:    stim_random(70, 1'b0);
         TestReturns:     stim_random(30, 1'b0);
         TestHandOn:      stim_random(50, 1'b0);
+        TestOpenBurst:   stim_open_burst();
         default:         stim_random(rate_req, 1'b0);
       endcase
     end
@@ -1430,7 +1442,7 @@ module snoop_harness #(
     logic full;
     quiet_test = (test_i == TestLatency) || (test_i == TestProbeBypass) || (test_i == TestBasic);
     // Keep within the protocol bound and the open-message table
-    full = pending_msgs(1'b0) > 56 || pending_msgs(1'b1) >= PrioLimit;
+    full = pending_msgs(1'b0) > QueueLimit || pending_msgs(1'b1) >= prio_limit();
 
     // MSHR entries: allocated, outstanding, then done
     for (int m = 0; m < Mshrs; m++) begin
@@ -1604,8 +1616,34 @@ module snoop_harness #(
     line = (same_line || (test_i == TestHandOn && rnd(0, 1) == 0)) ? dir_line : pick_line();
     if (line < 0 || lines[line].push_pending) return;
     kind = (test_i == TestHandOn && rnd(0, 3) != 0) ? 0 : rnd(0, 2);
-    if (pending_msgs(1'b1) >= PrioLimit + 2 && draws_prio(line, kind)) return;
+    if (pending_msgs(1'b1) >= prio_limit() + 2 && draws_prio(line, kind)) return;
     drive_request(line, kind, (rnd(0, 31) == 0) ? int'(StopId) : pick_source());
+  endtask
+
+  function automatic int prio_limit();
+    return (test_i == TestOpenBurst) ? BurstLimit : PrioLimit;
+  endfunction
+
+  // With the ring closed, draw P out of many lines at once and extend the
+  // queued messages with more requests, then let them all go
+  task automatic stim_open_burst();
+    int line;
+    int kind;
+    if ((cycle % 400) == 0) begin
+      for (int i = 0; i < Lines; i++) begin
+        if (line_quiet(i) && tokens_here(i) == 0) install(i, rnd(2, 16), 1'b1, 1'(rnd(0, 1)), 1'b0, 1'b0);
+      end
+      return;
+    end
+    if ((cycle % 400) >= 280 || rnd(0, 99) >= 80) return;
+    line = pick_line();
+    if (line < 0 || pending_msgs(1'b0) >= QueueLimit) return;
+    kind = rnd(0, 2);
+    if (prio_msg(line) < 0) begin
+      if (!draws_prio(line, 1) || pending_msgs(1'b1) >= BurstLimit) return;
+      kind = 1;
+    end
+    drive_request(line, kind, pick_source());
   endtask
 
   // Every row of the request table in turn, on quiet lines, one request at a time
@@ -1694,6 +1732,7 @@ module snoop_harness #(
     n_first_access = 0;
     n_queued_group = 0;
     max_pending = 0;
+    max_open = 0;
     last_req_line = -1;
     was_empty = 1'b0;
     dir_step = 0;

@@ -67,6 +67,7 @@ module tb;
       "returns":      test = 5;
       "hand_on":      test = 6;
       "random":       test = 7;
+      "open_burst":   test = 8;
       default: begin
         $error("unknown test %s", name);
         $fatal(1);
@@ -100,14 +101,16 @@ module tb;
            g_ring[0].u_harness.n_merge_prio, g_ring[0].u_harness.n_merge_hand_on,
            g_ring[0].u_harness.n_turn, g_ring[0].u_harness.n_probe, g_ring[0].u_harness.n_unit_push,
            g_ring[0].u_harness.n_free, g_ring[0].u_harness.n_same_line, g_ring[0].u_harness.n_own,
-           g_ring[0].u_harness.n_first_access, g_ring[0].u_harness.max_pending);
+           g_ring[0].u_harness.n_first_access, g_ring[0].u_harness.max_pending,
+           g_ring[0].u_harness.max_open);
     report(1, g_ring[1].u_harness.n_record, g_ring[1].u_harness.n_holder,
            g_ring[1].u_harness.n_claim, g_ring[1].u_harness.n_absorb,
            g_ring[1].u_harness.n_reinject, g_ring[1].u_harness.n_ret_take,
            g_ring[1].u_harness.n_merge_prio, g_ring[1].u_harness.n_merge_hand_on,
            g_ring[1].u_harness.n_turn, g_ring[1].u_harness.n_probe, g_ring[1].u_harness.n_unit_push,
            g_ring[1].u_harness.n_free, g_ring[1].u_harness.n_same_line, g_ring[1].u_harness.n_own,
-           g_ring[1].u_harness.n_first_access, g_ring[1].u_harness.max_pending);
+           g_ring[1].u_harness.n_first_access, g_ring[1].u_harness.max_pending,
+           g_ring[1].u_harness.max_open);
 
     // Only the probe bypass test sends no data
     if (test != 2) begin
@@ -157,7 +160,7 @@ module tb;
   task automatic report(int ring, int n_record, int n_holder, int n_claim, int n_absorb,
                         int n_reinject, int n_ret_take, int n_merge_prio, int n_merge_hand_on,
                         int n_turn, int n_probe, int n_unit_push, int n_free, int n_same_line,
-                        int n_own, int n_first_access, int max_pending);
+                        int n_own, int n_first_access, int max_pending, int max_open);
     // One line per cover point, as the other tests print them
     cover_line(ring, "record", n_record);
     cover_line(ring, "holder note", n_holder);
@@ -174,7 +177,8 @@ module tb;
     cover_line(ring, "same line back to back", n_same_line);
     cover_line(ring, "own request ignored", n_own);
     cover_line(ring, "request in the first cycle after reset", n_first_access);
-    $display("ring %0d: deepest outbound queue %0d", ring, max_pending);
+    $display("ring %0d: deepest outbound queue %0d, most open messages %0d", ring, max_pending,
+             max_open);
     case (test)
       0: begin
         need(ring, "probes", n_probe, 10);
@@ -191,6 +195,11 @@ module tb;
         need(ring, "queued returns turned round", n_turn, 5);
       end
       6: need(ring, "hand-on extensions", n_merge_hand_on, 5);
+      // The old table held 16 messages
+      8: begin
+        need(ring, "open messages queued at once", max_open, 17);
+        need(ring, "P-message merges", n_merge_prio, 100);
+      end
       default: begin
         need(ring, "records", n_record, 5);
         need(ring, "holder notes", n_holder, 5);
