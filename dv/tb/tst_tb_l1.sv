@@ -1,5 +1,5 @@
 // L1 bus-functional model of one agent. Workers take load, store and evict
-// commands from the agent's queue, one at a time per line; one clocked process
+// commands from the agent's queue, up to line_jobs at a time per line; one clocked process
 // drives and samples the five L1 channels, answers probes in order and
 // performs granted stores. Every load and store goes through the reference model.
 module tst_tb_l1 #(
@@ -49,6 +49,7 @@ module tst_tb_l1 #(
     bit done;
     line_addr_t addr;
     core_req_kind_e kind;
+    longint unsigned offer_cycle;
     longint unsigned accept_cycle;
     longint unsigned first_beat_cycle;
     grant_e grant;
@@ -58,8 +59,9 @@ module tst_tb_l1 #(
   } entry_t;
 
   typedef struct {
-    line_addr_t  addr;
+    line_addr_t addr;
     probe_kind_e kind;
+    longint unsigned ready_at;
   } probe_entry_t;
 
   typedef struct {
@@ -76,8 +78,10 @@ module tst_tb_l1 #(
   l1_state_e state[line_addr_t];
   line_data_t contents[line_addr_t];
   bit modified[line_addr_t];
-  bit busy[line_addr_t];
-  bit access_pending[line_addr_t];
+  int unsigned jobs[line_addr_t];
+  bit evicting[line_addr_t];
+  int unsigned access_pending[line_addr_t];
+  int unsigned line_order[line_addr_t][$];
   bit wb_held[line_addr_t];
   line_data_t wb_line[line_addr_t];
   bit rsp_open[line_addr_t];
@@ -129,14 +133,37 @@ module tst_tb_l1 #(
     entry.addr = addr;
     entry.when = now + 1;
     if (!fixed_timing && env::chance(knob_store_delay)) entry.when += 64'(env::urange(4));
-    access_pending[addr] = 1'b1;
+    access_pending[addr] = access_pending.exists(addr) ? access_pending[addr] + 1 : 1;
     store_q.push_back(entry);
+  endfunction
+
+  function automatic void store_done(int unsigned index);
+    line_addr_t addr = store_q[index].addr;
+    perform_store(addr);
+    if (access_pending[addr] > 1) access_pending[addr]--;
+    else access_pending.delete(addr);
+    store_q.delete(index);
+  endfunction
+
+  // Stores of earlier grants of a line go before the next answer for it is installed
+  function automatic void flush_stores(line_addr_t addr);
+    for (int index = 0; index < store_q.size();) begin
+      if (store_q[index].addr == addr) store_done(index);
+      else index++;
+    end
   endfunction
 
   // Last beat of a grant: install the line and check what the load sees
   function automatic void complete(int unsigned id);
     entry_t entry = table_q[id];
     line_addr_t addr = entry.addr;
+    flush_stores(addr);
+    for (int index = 0; index < line_order[addr].size(); index++) begin
+      if (line_order[addr][index] == id) begin
+        line_order[addr].delete(index);
+        break;
+      end
+    end
     case (entry.kind)
       CORE_READ_SHARED: begin
         if (!entry.has_data) begin
@@ -162,7 +189,7 @@ module tst_tb_l1 #(
           install(addr, L1_UNIQUE, entry.data);
         end else if (entry.kind != CORE_UPGRADE) begin
           env::fail($sformatf("L1 %0d: dataless answer to a read-unique, line %h", stop, addr));
-        end else if (state_of(addr) != L1_SHARED) begin
+        end else if (state_of(addr) == L1_INVALID) begin
           env::fail($sformatf(
                     "L1 %0d: dataless upgrade of line %h after its copy was collected", stop, addr
                     ));
@@ -177,6 +204,24 @@ module tst_tb_l1 #(
       end
     endcase
     table_q[id].done = 1'b1;
+  endfunction
+
+  // Responses to one line come in acceptance order
+  function automatic void check_order(int unsigned id);
+    line_addr_t addr = table_q[id].addr;
+    if (!line_order.exists(addr) || line_order[addr].size() == 0 || line_order[addr][0] != id) begin
+      env::fail($sformatf(
+                "L1 %0d: response %0d for line %h out of acceptance order, expected %s",
+                stop,
+                id,
+                addr,
+                line_order.exists(
+                  addr
+                ) && line_order[addr].size() != 0 ? $sformatf(
+                  "response %0d", line_order[addr][0]
+                ) : "none"
+                ));
+    end
   endfunction
 
   // Probe answer, taken from the copy or from the writeback buffer
@@ -217,6 +262,7 @@ module tst_tb_l1 #(
   function automatic void take_beat();
     int unsigned id = 32'(core_rsp_i.id);
     entry_t entry = table_q[id];
+    if (!rsp_in_beat) check_order(id);
     if (rsp_in_beat && id != rsp_current_id) begin
       env::fail($sformatf(
                 "L1 %0d: response %0d interleaved with response %0d", stop, id, rsp_current_id));
@@ -293,8 +339,10 @@ module tst_tb_l1 #(
       state.delete();
       contents.delete();
       modified.delete();
-      busy.delete();
+      jobs.delete();
+      evicting.delete();
       access_pending.delete();
+      line_order.delete();
       wb_held.delete();
       wb_line.delete();
       rsp_open.delete();
@@ -321,6 +369,12 @@ module tst_tb_l1 #(
       req_busy = core_req_valid_o;
       if (core_req_valid_o && core_req_ready_i) begin
         automatic int unsigned id = req_q.pop_front();
+        automatic line_addr_t  addr = table_q[id].addr;
+        if (line_order.exists(addr) && line_order[addr].size() != 0) begin
+          env::count_cover($sformatf(
+                           "request accepted behind %0d of its line", line_order[addr].size()));
+        end
+        line_order[addr].push_back(id);
         table_q[id].accepted = 1'b1;
         table_q[id].accept_cycle = now;
         l2_requests++;
@@ -335,6 +389,7 @@ module tst_tb_l1 #(
           req.addr = table_q[req_q[0]].addr;
           core_req_valid_o <= 1'b1;
           core_req_o <= req;
+          table_q[req_q[0]].offer_cycle = now + 1;
         end else begin
           core_req_valid_o <= 1'b0;
         end
@@ -369,6 +424,9 @@ module tst_tb_l1 #(
         probe_entry_t probe;
         probe.addr = probe_i.addr;
         probe.kind = probe_i.kind;
+        probe.ready_at = now;
+        if (!fixed_timing && knob_probe_delay != 0 && env::chance(knob_probe_delay))
+          probe.ready_at += 64'(env::urange(probe_delay_max + 1));
         probe_q.push_back(probe);
         probe_announced = 1'b0;
       end
@@ -378,11 +436,7 @@ module tst_tb_l1 #(
 
       // Granted stores, performed before any probe of their line is answered
       for (int index = store_q.size() - 1; index >= 0; index--) begin
-        if (store_q[index].when <= now) begin
-          perform_store(store_q[index].addr);
-          access_pending.delete(store_q[index].addr);
-          store_q.delete(index);
-        end
+        if (store_q[index].when <= now) store_done(index);
       end
 
       // Probe answers, in probe order
@@ -396,7 +450,8 @@ module tst_tb_l1 #(
         end
       end
       if (!answer_busy) begin
-        if (answer_count == 0 && probe_q.size() != 0 && !access_pending.exists(
+        if (answer_count == 0 && probe_q.size() != 0 && probe_q[0].ready_at <= now &&
+            !access_pending.exists(
                 probe_q[0].addr
             ) && (fixed_timing || !env::chance(
                 knob_probe_rsp_gap
@@ -500,6 +555,7 @@ module tst_tb_l1 #(
     table_q[id].done = 1'b0;
     table_q[id].addr = addr;
     table_q[id].kind = kind;
+    table_q[id].offer_cycle = 0;
     table_q[id].beats = 0;
     table_q[id].has_data = 1'b0;
     req_q.push_back(id);
@@ -511,6 +567,8 @@ module tst_tb_l1 #(
     end
     results[ticket].grant = table_q[id].grant;
     results[ticket].has_data = table_q[id].has_data;
+    results[ticket].data = table_q[id].data;
+    results[ticket].offer_cycle = table_q[id].offer_cycle;
     results[ticket].accept_cycle = table_q[id].accept_cycle;
     results[ticket].first_beat_cycle = table_q[id].first_beat_cycle;
     table_q[id].used = 1'b0;
@@ -555,17 +613,23 @@ module tst_tb_l1 #(
     if (!aborted) env::finish_ticket(cmd.ticket, 1'b0);
   endtask
 
-  // Dispatch: one job per command, at most one per line and WORKERS in all
+  // Dispatch: one job per command, WORKERS in all. Loads and stores of one
+  // line run together up to line_jobs, an eviction runs alone.
+  function automatic bit may_start(cmd_t cmd);
+    if (cmd.op == OP_EVICT) return !jobs.exists(cmd.addr);
+    return !evicting.exists(cmd.addr) && (!jobs.exists(cmd.addr) || jobs[cmd.addr] < line_jobs);
+  endfunction
 
   initial begin
     running = 0;
     forever begin
       @(posedge clk_i);
-      while (rst_ni && running < WORKERS && cmd_q[agent].size() != 0 && !busy.exists(
-          cmd_q[agent][0].addr
+      while (rst_ni && running < WORKERS && cmd_q[agent].size() != 0 && may_start(
+          cmd_q[agent][0]
       )) begin
         automatic cmd_t next = cmd_q[agent].pop_front();
-        busy[next.addr] = 1'b1;
+        jobs[next.addr] = jobs.exists(next.addr) ? jobs[next.addr] + 1 : 1;
+        if (next.op == OP_EVICT) evicting[next.addr] = 1'b1;
         running++;
         fork
           automatic cmd_t job = next;
@@ -573,7 +637,9 @@ module tst_tb_l1 #(
           begin
             execute(job, job_epoch);
             if (epoch == job_epoch) begin
-              busy.delete(job.addr);
+              if (jobs[job.addr] > 1) jobs[job.addr]--;
+              else jobs.delete(job.addr);
+              evicting.delete(job.addr);
               running--;
             end
           end

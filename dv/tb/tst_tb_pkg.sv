@@ -126,9 +126,11 @@ package tst_tb_pkg;
     core_req_kind_e kind;
     grant_e grant;
     bit has_data;
+    longint unsigned offer_cycle;
     longint unsigned accept_cycle;
     longint unsigned first_beat_cycle;
     longint unsigned done_cycle;
+    line_data_t data;
   } result_t;
 
   // ---------------------------------------------------------------------------
@@ -174,8 +176,14 @@ package tst_tb_pkg;
   int unsigned knob_probe_rsp_gap;
   int unsigned knob_store_delay;
   int unsigned wb_hold_cycles;
+  int unsigned knob_probe_delay;
+  int unsigned probe_delay_max;
   bit fixed_timing;
   bit trace_l1;
+
+  // Commands the L1 model runs at once for one line; above one, its requests
+  // for the line can merge into one MSHR
+  int unsigned line_jobs = 1;
 
   // Statistics
   longint unsigned first_ready_cycle[MaxStops];
@@ -722,9 +730,11 @@ package tst_tb_pkg;
       fresh.kind = CORE_READ_SHARED;
       fresh.grant = GRANT_SHARED;
       fresh.has_data = 1'b0;
+      fresh.offer_cycle = 0;
       fresh.accept_cycle = 0;
       fresh.first_beat_cycle = 0;
       fresh.done_cycle = 0;
+      fresh.data = '0;
       next_ticket++;
       results[next_ticket] = fresh;
       cmd.ticket = next_ticket;
