@@ -1532,6 +1532,286 @@ module tst_tb_test #(
   bit test_matched;
   bit test_ran;
 
+  // ---------------------------------------------------------------------------
+  // Several requests for one line from one L1
+  // ---------------------------------------------------------------------------
+  // A read merges into the agent's own read-unique while its MSHR still
+  // collects the tokens, from three sharers or from memory. The read must be
+  // answered after the store's grant and see the stored value.
+  task automatic test_merge_into_store();
+    int unsigned writer = agent_stop(0);
+    int unsigned holder = agent_stop(1);
+    int unsigned offsets[3] = '{0, 1, 4};
+    need_agents(4);
+    line_jobs = 2;
+    for (int unsigned round = 0; round < 6; round++) begin
+      bit from_memory = round >= 3;
+      int unsigned offset = from_memory ? 10 * offsets[round%3] : offsets[round%3];
+      line_addr_t addr = env::line_at(0, round % 2, 5000 + round);
+      int unsigned stores_before;
+      int unsigned store_ticket;
+      int unsigned load_ticket;
+      result_t result;
+      result_t store_result;
+      result_t load_result;
+      pred_t read_pred;
+      string what = $sformatf(
+        "merge into store, %s, offset %0d", from_memory ? "memory" : "sharers", offset
+      );
+
+      // Sharers: P and 14 tokens at agent 1, one token each at agents 2 and 3
+      if (!from_memory) begin
+        run(1, OP_STORE, addr, result);
+        void'(env::pred_write(holder, addr));
+        for (int unsigned agent = 2; agent < 4; agent++) begin
+          run(agent, OP_LOAD, addr, result);
+          void'(env::pred_read(agent_stop(agent), addr));
+        end
+        quiesce();
+        env::check_pred(addr, {what, ", before"});
+      end
+
+      events.delete();
+      stores_before = env::ref_stores_of(addr);
+      void'(env::pred_write(writer, addr));
+      read_pred = env::pred_read(writer, addr);
+      store_ticket = env::issue(0, OP_STORE, addr);
+      cycles(offset);
+      load_ticket = env::issue(0, OP_LOAD, addr);
+      wait_ticket(store_ticket);
+      wait_ticket(load_ticket);
+      quiesce();
+      store_result = results[store_ticket];
+      load_result  = results[load_ticket];
+
+      env::expect_result(store_result, 1'b1, CORE_READ_UNIQUE, GRANT_UNIQUE, {what, ", store"});
+      env::expect_result(load_result, 1'b1, CORE_READ_SHARED, read_pred.grant, {what, ", read"});
+      if (load_result.accept_cycle >= store_result.first_beat_cycle) begin
+        env::fail($sformatf(
+                  "%s: read accepted in cycle %0d, not before the store's answer in cycle %0d",
+                  what,
+                  load_result.accept_cycle,
+                  store_result.first_beat_cycle
+                  ));
+      end
+      if (load_result.first_beat_cycle <= store_result.first_beat_cycle) begin
+        env::fail($sformatf(
+                  "%s: read answered in cycle %0d, before the store's grant in %0d",
+                  what,
+                  load_result.first_beat_cycle,
+                  store_result.first_beat_cycle
+                  ));
+      end
+      if (env::ref_stores_of(
+          addr
+        ) != stores_before + 1 || ref_writer[addr] != writer ||
+          load_result.data != ref_latest[addr]) begin
+        env::fail($sformatf(
+                  "%s: read saw %s, expected the store of stop %0d",
+                  what,
+                  env::describe_value(
+                    addr, load_result.data
+                  ),
+                  writer
+                  ));
+      end
+      env::expect_requests(writer, addr, REQ_GETM, 1, what);
+      if (from_memory) begin
+        env::expect_send(home_stop(addr), addr, writer, EV_DATA, 16, 1'b1, what);
+      end else begin
+        env::expect_send(holder, addr, writer, EV_DATA, 14, 1'b1, what);
+        env::expect_send(agent_stop(2), addr, writer, EV_TOK, 1, 1'b0, what);
+        env::expect_send(agent_stop(3), addr, writer, EV_TOK, 1, 1'b0, what);
+      end
+      env::check_pred(addr, what);
+      $display("%s: store accepted %0d, answered %0d; read accepted %0d, answered %0d", what,
+               store_result.accept_cycle, store_result.first_beat_cycle, load_result.accept_cycle,
+               load_result.first_beat_cycle);
+    end
+    line_jobs = 1;
+  endtask
+
+  // MERGES requests fill one MSHR. A request for another line is still
+  // accepted, and the line's next request is held until its miss has answered.
+  task automatic test_merge_limit();
+    int unsigned stop = agent_stop(0);
+    int unsigned merges = CFG.MERGES;
+    line_jobs = merges + 1;
+    for (int unsigned round = 0; round < 4; round++) begin
+      line_addr_t addr = env::line_at(round % 2, 1, 5100 + round);
+      line_addr_t other = env::line_at(round % 2, 0, 5200 + round);
+      int unsigned tickets[$];
+      int unsigned other_ticket;
+      int unsigned extra_ticket;
+      result_t first;
+      result_t other_result;
+      result_t extra;
+      pred_t read_pred;
+      string what = $sformatf("merge limit, round %0d", round);
+
+      events.delete();
+      void'(env::pred_write(stop, addr));
+      read_pred = env::pred_read(stop, addr);
+      void'(env::pred_read(stop, other));
+      for (int unsigned index = 0; index < merges; index++) begin
+        tickets.push_back(env::issue(0, (index + round) % 2 == 0 ? OP_STORE : OP_LOAD, addr));
+      end
+      other_ticket = env::issue(0, OP_LOAD, other);
+      extra_ticket = env::issue(0, OP_LOAD, addr);
+      wait_all();
+      quiesce();
+
+      first = results[tickets[0]];
+      other_result = results[other_ticket];
+      extra = results[extra_ticket];
+      foreach (tickets[index]) begin
+        result_t result = results[tickets[index]];
+        bit store = (index + round) % 2 == 0;
+        env::expect_result(result, 1'b1, store ? CORE_READ_UNIQUE : CORE_READ_SHARED,
+                           store ? GRANT_UNIQUE : read_pred.grant, $sformatf(
+                           "%s, request %0d", what, index));
+        if (result.accept_cycle >= first.first_beat_cycle) begin
+          env::fail($sformatf(
+                    "%s: request %0d accepted in cycle %0d, after the miss answered in %0d",
+                    what,
+                    index,
+                    result.accept_cycle,
+                    first.first_beat_cycle
+                    ));
+        end
+      end
+      if (other_result.accept_cycle >= first.first_beat_cycle) begin
+        env::fail($sformatf(
+                  "%s: the other line's request accepted in cycle %0d, after the miss answered in %0d",
+                  what,
+                  other_result.accept_cycle,
+                  first.first_beat_cycle
+                  ));
+      end
+      if (extra.offer_cycle >= first.first_beat_cycle) begin
+        env::fail($sformatf(
+                  "%s: request %0d offered in cycle %0d, after the miss answered in %0d",
+                  what,
+                  merges,
+                  extra.offer_cycle,
+                  first.first_beat_cycle
+                  ));
+      end else if (extra.accept_cycle < first.first_beat_cycle) begin
+        env::fail($sformatf(
+                  "%s: request %0d for a line with %0d merged requests accepted in cycle %0d, before the miss answered in %0d",
+                  what,
+                  merges,
+                  merges,
+                  extra.accept_cycle,
+                  first.first_beat_cycle
+                  ));
+      end
+      env::expect_result(extra, 1'b1, CORE_READ_SHARED, read_pred.grant, {what, ", held request"});
+      if (round % 2 == 0) begin
+        env::expect_requests(stop, addr, REQ_GETM, 1, what);
+      end else if (env::count_requests(stop, addr, REQ_GETS) != 1) begin
+        env::fail($sformatf(
+                  "%s: %0d GETS for line %h, expected one",
+                  what,
+                  env::count_requests(
+                    stop, addr, REQ_GETS
+                  ),
+                  addr
+                  ));
+        env::dump_events(addr);
+      end
+      env::check_pred(addr, what);
+      env::check_pred(other, what);
+      $display(
+        "%s: miss answered %0d, other line accepted %0d, request %0d offered %0d and accepted %0d",
+        what, first.first_beat_cycle, other_result.accept_cycle, merges, extra.offer_cycle,
+        extra.accept_cycle);
+    end
+    line_jobs = 1;
+  endtask
+
+  // Random traffic with bursts of loads and stores to one line from one L1,
+  // random backpressure on every L1 channel and random probe answer delays
+  task automatic burst_traffic(int unsigned operations, int unsigned depth);
+    int unsigned issued = 0;
+    while (issued < operations) begin
+      int unsigned agent = env::urange(agents);
+      if (cmd_q[agent].size() < depth) begin
+        if (env::chance(30)) begin
+          line_addr_t  addr = random_line();
+          int unsigned count = 2 + env::urange(CFG.MERGES + 1);
+          for (int unsigned index = 0; index < count && issued < operations; index++) begin
+            void'(env::issue(agent, env::chance(50) ? OP_LOAD : OP_STORE, addr));
+            issued++;
+          end
+        end else begin
+          int unsigned pick = env::urange(100);
+          op_e op = pick < 50 ? OP_LOAD : pick < 85 ? OP_STORE : OP_EVICT;
+          void'(env::issue(agent, op, random_line()));
+          issued++;
+        end
+      end
+      if (env::chance(40)) @(posedge clk_i);
+    end
+  endtask
+
+  task automatic test_random_bp(int unsigned operations);
+    string full_cover = $sformatf("request accepted behind %0d of its line", CFG.MERGES - 1);
+    fixed_timing = 1'b0;
+    knob_req_gap = 5 + env::urange(36);
+    knob_wb_gap = 5 + env::urange(36);
+    knob_rsp_stall = 5 + env::urange(36);
+    knob_probe_stall = 5 + env::urange(36);
+    knob_probe_rsp_gap = 5 + env::urange(36);
+    knob_store_delay = 5 + env::urange(36);
+    knob_probe_delay = 10 + env::urange(31);
+    probe_delay_max = 8 + env::urange(41);
+    line_jobs = CFG.MERGES + 1;
+    pool_sets = 3;
+    pool_ways = CFG.WAYS + 4;
+    $display(
+      "random_bp: gaps request %0d%% writeback %0d%% probe answer %0d%%, stalls response %0d%% probe %0d%%, probe delay %0d%% up to %0d cycles",
+      knob_req_gap, knob_wb_gap, knob_probe_rsp_gap, knob_rsp_stall, knob_probe_stall,
+      knob_probe_delay, probe_delay_max);
+    burst_traffic(operations, 8);
+    quiesce();
+    $display("random_bp: %0d loads checked, %0d stores, %0d L1 hits, %0d L2 requests, %0d probes",
+             ref_loads, ref_stores, l1_hits, l2_requests, probes_seen);
+    if (!cover_count.exists(full_cover)) begin
+      env::fail($sformatf("random_bp: no line had %0d requests outstanding at once", CFG.MERGES));
+    end
+    line_jobs = 1;
+  endtask
+
+  initial begin
+    wait (test_go);
+    if (test_name == "merge_into_store") begin
+      test_matched = 1'b1;
+      test_merge_into_store();
+      test_ran = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "merge_limit") begin
+      test_matched = 1'b1;
+      test_merge_limit();
+      test_ran = 1'b1;
+    end
+  end
+
+  initial begin
+    int unsigned operations;
+    wait (test_go);
+    if (test_name == "random_bp") begin
+      test_matched = 1'b1;
+      if (!$value$plusargs("operations=%d", operations)) operations = 3000;
+      test_random_bp(operations);
+      test_ran = 1'b1;
+    end
+  end
+
   initial begin
     wait (test_go);
     if (test_name == "read_miss") begin
