@@ -238,9 +238,12 @@ Within one cycle a core-side write is older than that cycle's snoop writes, and
 a later snoop write to a way clears the tokens and prio of core-side writes
 still queued for it.
 
-The MSHR file offers its tag write together with its outbound push so that
-both are accepted in the same cycle, and may withdraw the pair when one side is
-not ready. Every other valid/ready channel holds its payload until accepted.
+Every valid/ready channel holds its valid and payload until accepted. The MSHR
+file raises its outbound push and its tag write only in a cycle where they are
+taken, both in the same cycle for a hand-on. Holding them would not work,
+because a request for the line that passed while they waited would be recorded
+in the MSHR and change what they carry. The outbound queue and the tag array
+(for each core-side writer) therefore compute their ready without the valid.
 
 The data array answers snoop reads, core reads and line loads two cycles after
 the request or grant, and signals a victim capture done two cycles after its

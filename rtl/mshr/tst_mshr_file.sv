@@ -2,7 +2,9 @@
 // entry runs on its own, and the file only routes the stop's and snoop
 // engine's events to it by index and picks, round robin, which entry uses a
 // shared port in a cycle. A hand-on writes the tags and pushes its outbound
-// message in the same cycle, so the two ports are granted together.
+// message in the same cycle, and both are offered only in a cycle where both
+// are taken, because a request for the line arriving while they waited would
+// change what they carry.
 module tst_mshr_file #(
   parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
   parameter type ring_req_t = tst_pkg::ring_req_t,
@@ -361,8 +363,9 @@ module tst_mshr_file #(
 
   // ---------------------------------------------------------------------------
   // Outbound pushes and tag writes. The tag winner goes first on its ring's
-  // push port when it also sends a message, and each side is offered only
-  // while the other can take it, so the pair happens in one cycle.
+  // push port when it also sends a message. Every offer is raised only in a
+  // cycle where it is taken, so nothing is withdrawn, and a hand-on's pair
+  // happens in one cycle.
   // ---------------------------------------------------------------------------
   logic tag_valid;
   entry_idx_t tag_idx;
@@ -407,12 +410,12 @@ module tst_mshr_file #(
 
     assign handon_here[r] = tag_valid && tag_push && 32'(tag_ring) == r;
     assign out_idx[r] = handon_here[r] ? tag_idx : fwd_idx[r];
-    assign out_valid_o[r] = handon_here[r] ? tag_upd_ready_i : fwd_valid[r];
+    assign out_valid_o[r] = handon_here[r] ? tag_upd_valid_o : fwd_valid[r] && out_ready_i[r];
     assign out_o[r] = push_desc[out_idx[r]];
     assign out_fire[r] = out_valid_o[r] && out_ready_i[r];
   end
 
-  assign tag_upd_valid_o = tag_valid && (!tag_push || out_ready_i[tag_ring]);
+  assign tag_upd_valid_o = tag_valid && tag_upd_ready_i && (!tag_push || out_ready_i[tag_ring]);
   assign tag_upd_o = tag_desc[tag_idx];
   assign tag_fire = tag_upd_valid_o && tag_upd_ready_i;
 
@@ -882,6 +885,10 @@ module tst_mshr_file #(
   a_load_data_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_data_valid_i |-> load_busy_q)
   else $error("tst_mshr_file: line load data with no load outstanding");
+  a_out_taken_when_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (out_valid_o & ~out_ready_i) == '0 && (!tag_upd_valid_o || tag_upd_ready_i))
+  else $error("tst_mshr_file: push or tag write offered in a cycle where it is not taken");
   a_tag_pairs_push :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     tag_fire && tag_push |-> out_fire[tag_ring])

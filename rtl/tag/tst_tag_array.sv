@@ -194,10 +194,14 @@ module tst_tag_array #(
     end
   end
 
-  // Core-side writes, round robin among the three writers
+  // Core-side writes, round robin among the three writers. A writer's ready
+  // does not depend on its own valid, because the MSHR file raises its write
+  // only in a cycle where both it and the paired outbound push are taken.
   logic          [  Banks-1:0] queue_full;
   column_write_t [Writers-1:0] request;
+  logic          [Writers-1:0] writable;
   logic          [Writers-1:0] eligible;
+  logic          [Writers-1:0] ready;
   logic          [Writers-1:0] grant;
   logic          [        1:0] winner;
   logic          [        1:0] upd_next_q;
@@ -208,27 +212,41 @@ module tst_tag_array #(
     for (int unsigned writer = 0; writer < Writers; writer++) begin
       logic bank;
       logic clash;
-      request[writer] = from_update(upd_valid_i[writer], upd_i[writer]);
-      bank = request[writer].set[0];
-      clash = bank_snoop[bank].valid && (bank_snoop[bank].way == request[writer].way) &&
-          (request[writer].mask[FieldTokens] || request[writer].mask[FieldPrio]);
-      eligible[writer] = request[writer].valid && walk_done_q && !queue_full[bank] && !clash;
+      bank = upd_i[writer].addr[0];
+      clash = bank_snoop[bank].valid && (bank_snoop[bank].way == upd_i[writer].way) &&
+          (upd_i[writer].mask.tokens || upd_i[writer].mask.prio);
+      writable[writer] = walk_done_q && !queue_full[bank] && !clash;
     end
+  end
 
-    grant  = '0;
-    winner = '0;
-    for (int unsigned turn = 0; turn < Writers; turn++) begin
-      // Three bits, so the sum cannot wrap before the modulo
-      logic [2:0] candidate;
-      candidate = 3'(upd_next_q) + 3'(turn);
-      if (candidate >= 3'(Writers)) begin
-        candidate = candidate - 3'(Writers);
-      end
-      for (int unsigned writer = 0; writer < Writers; writer++) begin
-        if ((candidate == 3'(writer)) && eligible[writer] && (grant == '0)) begin
-          grant[writer] = 1'b1;
-          winner = 2'(writer);
+  assign eligible = upd_valid_i & writable;
+
+  // Turn of each writer, counted from the round-robin pointer
+  function automatic logic [1:0] turn_of(logic [1:0] next, logic [1:0] writer);
+    return (writer >= next) ? writer - next : writer + 2'(Writers) - next;
+  endfunction
+
+  // A writer is ready when no eligible writer comes before it in turn
+  always_comb begin
+    for (int unsigned writer = 0; writer < Writers; writer++) begin
+      ready[writer] = writable[writer];
+      for (int unsigned other = 0; other < Writers; other++) begin
+        if ((other != writer) && eligible[other] &&
+            (turn_of(upd_next_q, 2'(other)) < turn_of(upd_next_q, 2'(writer)))) begin
+          ready[writer] = 1'b0;
         end
+      end
+    end
+  end
+
+  assign grant = eligible & ready;
+
+  always_comb begin
+    winner = '0;
+    for (int unsigned writer = 0; writer < Writers; writer++) begin
+      request[writer] = from_update(upd_valid_i[writer], upd_i[writer]);
+      if (grant[writer]) begin
+        winner = 2'(writer);
       end
     end
 
@@ -252,7 +270,7 @@ module tst_tag_array #(
     end
   end
 
-  assign upd_ready_o = grant;
+  assign upd_ready_o = ready;
 
   // Core lookups wait for snoop updates and core-side writes of their bank
   logic core_bank;
@@ -477,9 +495,7 @@ module tst_tag_array #(
   end
 
   // Handshakes
-  // The MSHR file offers its write together with an outbound push and may
-  // withdraw both, so writer 1 is not held to a stable request
-  for (genvar writer = 0; writer < Writers; writer += 2) begin : g_writer_check
+  for (genvar writer = 0; writer < Writers; writer++) begin : g_writer_check
     a_upd_hold :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       upd_valid_i[writer] && !upd_ready_o[writer] |=> upd_valid_i[writer] && $stable(

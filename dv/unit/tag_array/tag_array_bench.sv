@@ -287,12 +287,10 @@ module tag_array_bench #(
       end
     end
 
-    // This cycle's core-side write, at most one
+    // This cycle's core-side write, at most one. A writer's ready may be high
+    // without its request.
     accepted = -1;
     for (int writer = 0; writer < Writers; writer++) begin
-      if (upd_ready[writer] && !upd_valid[writer]) begin
-        fail($sformatf("writer %0d ready without a request", writer));
-      end
       if (upd_valid[writer] && upd_ready[writer]) begin
         if (accepted >= 0) begin
           fail("two core-side writes accepted in one cycle");
