@@ -240,6 +240,17 @@ together; resetting one agent alone while others run loses tokens and is
 outside the protocol. While ``rst_ni`` is low every ready output is low and
 every ring output is invalid.
 
+No line contents survive a reset. Once the walk is done the L2 holds no copy
+and no token, and the data of every line it or its L1 held is lost, dirty
+lines included. The L1 is reset with its agent, because the L2 answers no
+request accepted before the reset and no longer knows which lines the L1
+holds. Each memory stop leaves reset holding all 16 tokens of every line it is
+home to and returns every line with the contents it had at power-up. A store
+made before a reset is therefore never seen after it. A load after a reset
+returns the latest store made since the reset, or the power-up contents when
+there is none, and the testbench's reference model starts the store order of
+every line again at each reset.
+
 Registers
 ---------
 
