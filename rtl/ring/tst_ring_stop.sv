@@ -38,6 +38,8 @@ module tst_ring_stop #(
   output logic                                              tok_inject_ready_o,
   input  logic                                              data_inject_valid_i,
   input  ring_data_t                                        data_inject_i,
+  input  logic                                              data_inject_late_i,
+  input  tst_pkg::line_data_t                               data_payload_i,
   output logic                                              data_inject_ready_o,
   output tst_pkg::error_event_t                             error_o,
   output tst_pkg::event_pulses_t                            events_o
@@ -375,15 +377,19 @@ module tst_ring_stop #(
   // ---------------------------------------------------------------------------
   // Output registers; only the slot bits are reset, the payload follows valid
   // ---------------------------------------------------------------------------
+  logic data_late_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_bits_q  <= '0;
       tok_bits_q  <= '0;
       data_bits_q <= '0;
+      data_late_q <= 1'b0;
     end else begin
       req_bits_q  <= req_bits_next;
       tok_bits_q  <= tok_bits_next;
       data_bits_q <= data_bits_next;
+      data_late_q <= data_fire && data_inject_late_i;
     end
   end
 
@@ -407,8 +413,14 @@ module tst_ring_stop #(
     ring_tok_o.mark  = tok_bits_q.mark;
   end
 
+  // A data message placed in the cycle before its line leaves the data array
+  // takes the line from the data array's output register in the next cycle.
+  // This saves a snoop answer a cycle, and the line still leaves from a flop.
   always_comb begin
     ring_data_o       = data_q;
+    if (data_late_q) begin
+      ring_data_o.data = data_payload_i;
+    end
     ring_data_o.valid = rst_ni && data_bits_q.valid;
     ring_data_o.want  = data_bits_q.want;
     ring_data_o.mark  = data_bits_q.mark;
@@ -459,6 +471,10 @@ module tst_ring_stop #(
       data_inject_i.addr
   ))
   else $error("tst_ring_stop: injected data message not in the output register");
+
+  a_late_needs_offer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) data_inject_late_i |-> data_inject_valid_i)
+  else $error("tst_ring_stop: early data flag without a data message");
 
   // Local order: nothing injected while its line is in the snoop pipeline
   a_req_not_busy :

@@ -204,6 +204,8 @@ module tst_l2c #(
         .tok_inject_ready_o (tok_inject_ready[r]),
         .data_inject_valid_i(data_inject_valid[r]),
         .data_inject_i      (data_inject[r]),
+        .data_inject_late_i (1'b0),
+        .data_payload_i     ('0),
         .data_inject_ready_o(data_inject_ready[r]),
         .error_o            (errors[2*r]),
         .events_o           (events[2*r])

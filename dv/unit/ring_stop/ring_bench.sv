@@ -148,6 +148,8 @@ module ring_bench #(
         .tok_inject_ready_o (tok_ready[s]),
         .data_inject_valid_i(data_valid[s]),
         .data_inject_i      (data_msg[s]),
+        .data_inject_late_i (1'b0),
+        .data_payload_i     ('0),
         .data_inject_ready_o(data_ready[s]),
         .error_o            (err[s]),
         .events_o           (ev[s])
