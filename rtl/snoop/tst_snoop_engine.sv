@@ -24,7 +24,9 @@ module tst_snoop_engine #(
   input  logic                                                 tok_inject_ready_i,
   output logic                                                 data_inject_valid_o,
   output ring_data_t                                           data_inject_o,
+  output logic                                                 data_inject_late_o,
   input  logic                                                 data_inject_ready_i,
+  output tst_pkg::line_data_t                                  data_payload_o,
   output tst_pkg::queued_lines_t                               queued_o,
   // tag array, snoop copy
   output tst_pkg::busy_line_t                                  tag_rd_o,
@@ -251,12 +253,16 @@ module tst_snoop_engine #(
     .tok_inject_ready_i (tok_inject_ready_i),
     .data_inject_valid_o(data_inject_valid_o),
     .data_inject_o      (data_inject_o),
+    .data_inject_late_o (data_inject_late_o),
     .data_inject_ready_i(data_inject_ready_i),
     .victim_release_o   (victim_release_o),
     .free_wr_valid_o    (free_wr_valid),
     .free_wr_o          (free_wr),
     .free_wr_ready_i    (!pipe_tag_wr.valid)
   );
+
+  // The line of a data message sent a cycle early
+  assign data_payload_o = data_rd_i;
 
   // One snoop-copy write a cycle, decisions before way frees
   always_comb begin

@@ -3,7 +3,9 @@
 // answer or its victim entry lets slots of other lines go ahead; slots of one
 // line stay in order. Token messages go to the ring from here. A data message
 // reads its line once it may go, as early as the cycle it enters, and waits for
-// a ring slot in a small line buffer.
+// a ring slot in a small line buffer. A data message whose line arrives in the
+// next cycle may already take a slot: the stop then sends its line straight
+// from the data array's output register a cycle later.
 module tst_snoop_pool #(
   parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
   parameter type ring_tok_t = tst_pkg::ring_tok_t,
@@ -44,6 +46,7 @@ module tst_snoop_pool #(
   input  logic                                                      tok_inject_ready_i,
   output logic                                                      data_inject_valid_o,
   output ring_data_t                                                data_inject_o,
+  output logic                                                      data_inject_late_o,
   input  logic                                                      data_inject_ready_i,
   // evict unit and the snoop tag copy
   output tst_pkg::victim_event_t                                    victim_release_o,
@@ -62,6 +65,11 @@ module tst_snoop_pool #(
   localparam int unsigned UseBits = $clog2(Buffers + Latency + 1);
 
   typedef logic [SlotBits-1:0] slot_t;
+
+  // Build check
+  if (Latency < 2) begin : g_bad_latency
+    $error("tst_snoop_pool: the early slot needs a data read of at least two cycles");
+  end
 
   typedef struct packed {
     slot_t       slot;
@@ -163,8 +171,13 @@ module tst_snoop_pool #(
            (busy_i[1].valid && (busy_i[1].addr == addr));
   endfunction
 
-  // Data side: line buffer head, or the line arriving this cycle
+  // Data side: line buffer head, the line arriving this cycle, or the line
+  // arriving in the next
   track_t     arrive;
+  track_t     early;
+  logic       arrive_live;
+  logic       sent_early_q;
+  logic       head_early;
   logic       head_valid;
   slot_t      head_slot;
   line_data_t head_data;
@@ -175,18 +188,26 @@ module tst_snoop_pool #(
   logic       free_full;
   logic       data_go;
 
-  assign arrive    = track_q[Latency-1];
-  assign free_full = free_cnt_q == FreeCntBits'(FreeDepth);
+  assign arrive      = track_q[Latency-1];
+  assign early       = track_q[Latency-2];
+  assign arrive_live = arrive.valid && !sent_early_q;
+  assign free_full   = free_cnt_q == FreeCntBits'(FreeDepth);
 
   always_comb begin
+    head_early = 1'b0;
     if (buf_cnt_q != '0) begin
       head_valid = 1'b1;
       head_slot  = buf_q[buf_rd_q].slot;
       head_data  = buf_q[buf_rd_q].data;
-    end else begin
-      head_valid = arrive.valid;
+    end else if (arrive_live) begin
+      head_valid = 1'b1;
       head_slot  = arrive.slot;
       head_data  = data_rd_i;
+    end else begin
+      head_early = early.valid;
+      head_valid = early.valid;
+      head_slot  = early.slot;
+      head_data  = '0;
     end
     head_desc = desc_q[head_slot];
   end
@@ -217,7 +238,8 @@ module tst_snoop_pool #(
     end
   end
 
-  assign data_go = data_inject_valid_o && data_inject_ready_i;
+  assign data_inject_late_o = head_early && !data_blocked;
+  assign data_go            = data_inject_valid_o && data_inject_ready_i;
 
   // Token side: the oldest ready token message
   logic  [Slots-1:0] tok_cand;
@@ -364,7 +386,7 @@ module tst_snoop_pool #(
   logic buf_push;
   logic buf_pop;
   assign buf_pop  = data_go && (buf_cnt_q != '0);
-  assign buf_push = arrive.valid && !(data_go && (buf_cnt_q == '0));
+  assign buf_push = arrive_live && !(data_go && (buf_cnt_q == '0));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -392,7 +414,10 @@ module tst_snoop_pool #(
       free_rd_q    <= 1'b0;
       free_cnt_q   <= '0;
       release_q    <= '0;
+      sent_early_q <= 1'b0;
     end else begin
+      sent_early_q <= data_go && head_early;
+
       // Slots leaving and entering
       for (int i = 0; i < Slots; i++) begin
         if (leaving[i]) begin
@@ -502,9 +527,13 @@ module tst_snoop_pool #(
     buf_push |-> buf_cnt_q < (BufBits + 1)'(Buffers) || buf_pop)
   else $error("tst_snoop_pool: line buffer overflow");
 
+  a_early_line_arrives :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sent_early_q |-> arrive.valid)
+  else $error("tst_snoop_pool: no line for a data message sent a cycle early");
+
   a_arrival_for_live_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    arrive.valid |-> valid_q[arrive.slot] && read_q[arrive.slot])
+    arrive_live |-> valid_q[arrive.slot] && read_q[arrive.slot])
   else $error("tst_snoop_pool: line arrived for a slot that did not read");
 
   a_free_fifo_no_overflow :

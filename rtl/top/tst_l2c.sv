@@ -92,6 +92,8 @@ module tst_l2c #(
   logic        [MaxRings-1:0] data_inject_valid;
   ring_data_t  [MaxRings-1:0] data_inject;
   logic        [MaxRings-1:0] data_inject_ready;
+  logic        [MaxRings-1:0] data_inject_late;
+  line_data_t  [MaxRings-1:0] data_payload;
 
   logic        [MaxRings-1:0] mshr_out_valid;
   out_desc_t   [MaxRings-1:0] mshr_out;
@@ -204,8 +206,8 @@ module tst_l2c #(
         .tok_inject_ready_o (tok_inject_ready[r]),
         .data_inject_valid_i(data_inject_valid[r]),
         .data_inject_i      (data_inject[r]),
-        .data_inject_late_i (1'b0),
-        .data_payload_i     ('0),
+        .data_inject_late_i (data_inject_late[r]),
+        .data_payload_i     (data_payload[r]),
         .data_inject_ready_o(data_inject_ready[r]),
         .error_o            (errors[2*r]),
         .events_o           (events[2*r])
@@ -231,7 +233,9 @@ module tst_l2c #(
         .tok_inject_ready_i (tok_inject_ready[r]),
         .data_inject_valid_o(data_inject_valid[r]),
         .data_inject_o      (data_inject[r]),
+        .data_inject_late_o (data_inject_late[r]),
         .data_inject_ready_i(data_inject_ready[r]),
+        .data_payload_o     (data_payload[r]),
         .queued_o           (queued[r]),
         .tag_rd_o           (snoop_tag_rd[r]),
         .tag_rd_ways_i      (snoop_tag_ways[r]),
@@ -277,6 +281,8 @@ module tst_l2c #(
       assign data_inject_valid[r]                = 1'b0;
       assign data_inject[r]                      = '0;
       assign data_inject_ready[r]                = 1'b0;
+      assign data_inject_late[r]                 = 1'b0;
+      assign data_payload[r]                     = '0;
       assign snoop_tag_rd[r]                     = '0;
       assign snoop_tag_wr[r]                     = '0;
       assign snoop_data_rd[r]                    = '0;
@@ -299,6 +305,7 @@ module tst_l2c #(
                              ret_room[r], req_inject_valid[r], req_inject[r],
                              tok_inject_valid[r], tok_inject[r], tok_inject_ready[r],
                              data_inject_valid[r], data_inject[r], data_inject_ready[r],
+                             data_inject_late[r], data_payload[r],
                              mshr_out_valid[r], mshr_out[r], evict_out_valid[r], evict_out[r],
                              snoop_tag_ways[r], snoop_data[r],
                              probe_req_ready[PROBER_SNOOP0+r], probe_done[PROBER_SNOOP0+r]};

@@ -61,6 +61,8 @@ module snoop_harness #(
   logic                               tok_ready;
   logic                               data_valid;
   ring_data_t                         data_msg;
+  logic                               data_late;
+  line_data_t                         data_payload;
   logic                               data_ready;
   queued_lines_t                      queued;
   busy_line_t                         tag_rd;
@@ -104,6 +106,8 @@ module snoop_harness #(
     .tok_inject_ready_i (tok_ready),
     .data_inject_valid_o(data_valid),
     .data_inject_o      (data_msg),
+    .data_inject_late_o (data_late),
+    .data_payload_o     (data_payload),
     .data_inject_ready_i(data_ready),
     .queued_o           (queued),
     .tag_rd_o           (tag_rd),
@@ -266,6 +270,10 @@ module snoop_harness #(
   int               n_own;
   int               n_first_access;
   int               n_queued_group;
+  int               n_late;
+  logic             late_due;
+  line_data_t       late_want;
+  int               late_line;
   int               max_pending;
   int               max_open;
   int               last_req_line;
@@ -759,7 +767,13 @@ module snoop_harness #(
     if (is_data) begin
       line_data_t want;
       want = msgs[id].from_victim ? msgs[id].victim_data : line_content(line, lines[line].version);
-      if (m.data != want) begin
+      // A message sent a cycle early brings its line in the next cycle
+      if (data_late) begin
+        late_due  = 1'b1;
+        late_want = want;
+        late_line = line;
+        n_late++;
+      end else if (m.data != want) begin
         fail($sformatf(
              "line %0d: wrong data (victim %0b version %0d)",
              line,
@@ -842,6 +856,7 @@ module snoop_harness #(
   endfunction
 
   task automatic reset_model();
+    late_due   = 1'b0;
     next_msg   = 0;
     ret_line   = -1;
     ret_tokens = 0;
@@ -957,6 +972,12 @@ module snoop_harness #(
     end else begin
       op_t next_op;
       cycle++;
+
+      // The line of a data message sent early in the last cycle
+      if (late_due && data_payload !== late_want) begin
+        fail($sformatf("line %0d: wrong line a cycle after its early message", late_line));
+      end
+      late_due = 1'b0;
 
       // Queued data lines as of the last cycle's pushes and injections
       if (queued !== queued_model()) begin
@@ -1731,6 +1752,8 @@ module snoop_harness #(
     n_own = 0;
     n_first_access = 0;
     n_queued_group = 0;
+    n_late = 0;
+    late_due = 1'b0;
     max_pending = 0;
     max_open = 0;
     last_req_line = -1;

@@ -5,6 +5,9 @@ module tb;
 
   localparam tst_cfg_t Cfg = TstCfgSmall;
   localparam int Rings = 2;
+  // The 6-cycle target counts to the cycle the answer is on the ring, which is
+  // the cycle after the engine hands it to the stop
+  localparam int Target = 5;
 
   logic              clk;
   logic              rst_n;
@@ -112,6 +115,14 @@ module tb;
            g_ring[1].u_harness.n_first_access, g_ring[1].u_harness.max_pending,
            g_ring[1].u_harness.max_open);
 
+    // The latency test needs slots taken before the line is read
+    if (test == 3) begin
+      need(0, "data messages sent a cycle early", g_ring[0].u_harness.n_late, 20);
+      need(1, "data messages sent a cycle early", g_ring[1].u_harness.n_late, 20);
+    end
+    $display("data messages sent a cycle early: %0d and %0d", g_ring[0].u_harness.n_late,
+             g_ring[1].u_harness.n_late);
+
     // Only the probe bypass test sends no data
     if (test != 2) begin
       need(0, "cycles with a queued data line", g_ring[0].u_harness.n_queued_group, 1);
@@ -128,16 +139,19 @@ module tb;
       if (messages[r] == 0) begin
         $error("ring %0d: no message was checked", r);
       end
-      if ((test == 3 || test == 2) && latency[r] > 6) begin
-        $error("ring %0d: snoop answer took %0d cycles, target is 6", r, latency[r]);
+      if ((test == 3 || test == 2) && latency[r] > Target) begin
+        $error("ring %0d: snoop answer handed to the stop after %0d cycles, limit is %0d", r,
+               latency[r], Target);
       end
-      if (latency_probe[r] > 6) begin
-        $error("ring %0d: answer injected %0d cycles after its probe answer, target is 6", r,
-               latency_probe[r]);
+      if (latency_probe[r] > Target) begin
+        $error("ring %0d: answer handed to the stop %0d cycles after its probe answer, limit is %0d",
+               r, latency_probe[r], Target);
       end
     end
-    if (shortfall != 0 || total_errors() != 0 || (test == 3 && (latency[0] > 6 || latency[1] > 6)) ||
-        latency_probe[0] > 6 || latency_probe[1] > 6 || messages[0] == 0 || messages[1] == 0) begin
+    if (shortfall != 0 || total_errors() != 0 ||
+        (test == 3 && (latency[0] > Target || latency[1] > Target)) ||
+        latency_probe[0] > Target || latency_probe[1] > Target || messages[0] == 0 ||
+        messages[1] == 0) begin
       $fatal(1, "TEST FAILED: %0d errors", total_errors());
     end
     $display("TEST PASSED");
