@@ -98,6 +98,7 @@ module tst_tb_l1 #(
   probe_rsp_t answer_beats[2];
   int unsigned answer_count;
   int unsigned answer_index;
+  longint unsigned answer_first_cycle;
 
   function automatic l1_state_e state_of(line_addr_t addr);
     return state.exists(addr) ? state[addr] : L1_INVALID;
@@ -388,9 +389,12 @@ module tst_tb_l1 #(
       // Probe answers, in probe order
       answer_busy = probe_rsp_valid_o;
       if (probe_rsp_valid_o && probe_rsp_ready_i) begin
+        if (answer_index == 0) answer_first_cycle = now;
         answer_index++;
         answer_busy = 1'b0;
         if (answer_index == answer_count) begin
+          env::note_probe_answer(stop, probe_q[0].addr, probe_q[0].kind, answer_beats[0].had_copy,
+                                 answer_beats[0].dirty, answer_first_cycle);
           answer_count = 0;
           void'(probe_q.pop_front());
         end

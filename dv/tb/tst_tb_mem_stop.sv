@@ -124,6 +124,12 @@ module tst_tb_mem_stop #(
     returns++;
   endfunction
 
+  function automatic bit filler_draw(int unsigned ring);
+    logic [63:0] mix = (64'(now) * 64'd977 + 64'(stop_id_i) * 64'd131 + 64'(ring)) *
+        64'h9e37_79b9_7f4a_7c15;
+    return 32'(mix[47:32]) % 100 < filler_load_percent;
+  endfunction
+
   function automatic stop_id_t other_memory();
     return (CFG.MEM_STOP_ID[0] == stop_id_i) ? CFG.MEM_STOP_ID[1] : CFG.MEM_STOP_ID[0];
   endfunction
@@ -228,8 +234,9 @@ module tst_tb_mem_stop #(
             waiting_q[ring] <= 1'b1;
           end
         end else if (filler_on && (aligned_q[ring] || data_in.mark) && data_free &&
-                     !data_in.want &&
-                     (filler_free_every == 0 || slot % filler_free_every != 0)) begin
+                     (!data_in.want || hold_stop == int'(stop_id_i)) &&
+                     (filler_load_percent != 0 ? filler_draw(ring) :
+                      filler_free_every == 0 || slot % filler_free_every != 0)) begin
           data_out.valid = 1'b1;
           data_out.addr = filler_line[ring][CFG.MEM_STOP_ID[0]==stop_id_i?1 : 0];
           data_out.tokens = 5'(TokensPerLine);

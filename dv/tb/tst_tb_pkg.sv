@@ -106,6 +106,16 @@ package tst_tb_pkg;
     int unsigned fdest;
   } event_t;
 
+  typedef struct {
+    longint unsigned cycle;
+    longint unsigned first_cycle;
+    int unsigned stop;
+    line_addr_t addr;
+    probe_kind_e kind;
+    bit had_copy;
+    bit dirty;
+  } probe_answer_t;
+
   typedef enum int {
     OP_LOAD,
     OP_STORE,
@@ -158,6 +168,10 @@ package tst_tb_pkg;
   // Injections and takes seen by the ring monitor
   event_t events[$];
 
+  // Probe answers of every L1, noted at the handshake of their last beat
+  // with the cycle of their first
+  probe_answer_t probe_answers[$];
+
   // L1 commands and their results
   cmd_t cmd_q[MaxStops][$];
   result_t results[int unsigned];
@@ -199,6 +213,15 @@ package tst_tb_pkg;
   int unsigned filler_free_every;
   line_addr_t filler_line[2][2];
 
+  // Random background load: each slot a memory stop may fill is loaded with
+  // this chance in percent, drawn from the cycle so that every simulator
+  // sees the same pattern; 0 keeps the fixed pattern above
+  int unsigned filler_load_percent;
+
+  // Memory stop whose background load also fills reserved slots, which holds
+  // back the next stops' injections for as long as a test needs, or -1
+  int hold_stop = -1;
+
   // Cover points: hits per named event
   int unsigned cover_count[string];
 
@@ -217,6 +240,19 @@ package tst_tb_pkg;
     static function void fail(string msg);
       errors++;
       $error("[%0d] %s", now, msg);
+    endfunction
+
+    static function void note_probe_answer(int unsigned stop, line_addr_t addr, probe_kind_e kind,
+                                           bit had_copy, bit dirty, longint unsigned first_cycle);
+      probe_answer_t answer;
+      answer.cycle = now;
+      answer.first_cycle = first_cycle;
+      answer.stop = stop;
+      answer.addr = addr;
+      answer.kind = kind;
+      answer.had_copy = had_copy;
+      answer.dirty = dirty;
+      probe_answers.push_back(answer);
     endfunction
 
     static function void count_cover(string name);
@@ -763,6 +799,7 @@ package tst_tb_pkg;
       pred_tokens.delete();
       pred_prio_bit.delete();
       events.delete();
+      probe_answers.delete();
       foreach (cmd_q[agent]) cmd_q[agent].delete();
       foreach (results[ticket]) begin
         if (!results[ticket].done) finish_ticket(ticket, 1'b1);
