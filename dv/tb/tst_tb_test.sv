@@ -922,60 +922,6 @@ module tst_tb_test #(
     if (!built) env::fail("p return overtaken: no victim with all 16 tokens went home");
   endtask
 
-  // A store that recorded a reader hands on while the data slots are full.
-  // The case is built when both late reads passed stop 0 before its
-  // reads-only hand-on left; then every reader copies and stop 0 answers once.
-  task automatic test_proto_delayed_hand_on();
-    bit built = 1'b0;
-    need_agents(4);
-    for (int unsigned offset = 0; offset < 6; offset++) begin
-      line_addr_t addr = proto_line(1, 40 + offset);
-      int unsigned store_ticket;
-      longint unsigned hand_on = 0;
-      longint unsigned reads_passed = 0;
-      int sends_after = 0;
-      filler_start(1'b1);
-      events.delete();
-      store_ticket = env::issue(agent_at(0), OP_STORE, addr);
-      cycles(4 + offset);
-      void'(env::issue(agent_at(4), OP_LOAD, addr));
-      wait_ticket(store_ticket);
-      void'(env::issue(agent_at(1), OP_LOAD, addr));
-      void'(env::issue(agent_at(3), OP_LOAD, addr));
-      wait_all();
-      filler_on = 1'b0;
-      quiesce();
-      foreach (events[index]) begin
-        if (events[index].addr != addr) continue;
-        if (events[index].kind == EV_REQ && events[index].stop != 0) begin
-          longint unsigned passes = events[index].cycle + 64'(hops(0, events[index].stop, 0));
-          if (events[index].stop != 4 && passes > reads_passed) reads_passed = passes;
-        end
-        if (events[index].kind == EV_DATA && events[index].stop == 0) begin
-          if (hand_on == 0 && !events[index].prio && events[index].tokens > 1) begin
-            hand_on = events[index].cycle;
-          end
-          sends_after++;
-        end
-      end
-      if (hand_on != 0 && reads_passed != 0 && reads_passed < hand_on) begin
-        built = 1'b1;
-        for (int unsigned stop = 1; stop < Stops; stop++) begin
-          if (stop_kind(stop) == STOP_AGENT && env::mon_hold(stop, addr) == 0) begin
-            env::fail($sformatf("delayed hand-on: reader at stop %0d holds no token", stop));
-            env::dump_events(addr);
-          end
-        end
-        if (sends_after != 1) begin
-          env::fail($sformatf(
-                    "delayed hand-on: stop 0 sent %0d data messages, expected one", sends_after));
-          env::dump_events(addr);
-        end
-      end
-    end
-    if (!built) env::fail("delayed hand-on: no offset held the hand-on until both reads passed");
-  endtask
-
   // The P holder with two tokens evicts while two readers ask
   task automatic test_proto_few_token_reader();
     need_agents(4);
@@ -1422,6 +1368,185 @@ module tst_tb_test #(
                   ));
       end
     end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Held slots, victim races, L1-present reuse, probe and hit measurements
+  // ---------------------------------------------------------------------------
+  localparam longint unsigned EventLimit = 2000;
+
+  // First request of a kind for a line sent by a stop at or after a cycle, or 0
+  function automatic longint unsigned request_sent(int unsigned stop, line_addr_t addr,
+                                                   ring_req_kind_e kind, longint unsigned after);
+    foreach (events[index]) begin
+      if (events[index].kind == EV_REQ && events[index].stop == stop &&
+          events[index].addr == addr && events[index].req_kind == kind &&
+          events[index].cycle >= after) begin
+        return events[index].cycle;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Cycle in which a request sent in the given cycle sits at a stop's input
+  function automatic longint unsigned request_at(longint unsigned sent, line_addr_t addr,
+                                                 int unsigned source, int unsigned stop);
+    return sent + 64'(hops(ring_of(addr), source, stop)) - 1;
+  endfunction
+
+  // Token and data messages a stop sent for a line at or after a cycle; the first is returned
+  function automatic int sends_since(int unsigned stop, line_addr_t addr, longint unsigned after,
+                                     output event_t first);
+    int count = 0;
+    foreach (events[index]) begin
+      if (events[index].kind inside {EV_TOK, EV_DATA} && events[index].stop == stop &&
+          events[index].addr == addr && events[index].cycle >= after) begin
+        if (count == 0) first = events[index];
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic void predict_none(line_addr_t addr);
+    for (int unsigned stop = 0; stop < Stops; stop++) env::pred_set(stop, addr, 0, 1'b0);
+  endfunction
+
+  function automatic string mean_text(int unsigned sum, int unsigned count);
+    if (count == 0) return "-";
+    return $sformatf("%0d.%02d", sum / count, sum * 100 / count % 100);
+  endfunction
+
+  // Like wait_all, with the line's ring log when an operation hangs
+  task automatic wait_all_for(line_addr_t addr);
+    longint unsigned start = now;
+    while (open_tickets != 0) begin
+      @(posedge clk_i);
+      if (now - start > DrainLimit) begin
+        env::fail($sformatf("%0d operations still open after %0d cycles, line %h:", open_tickets,
+                            DrainLimit, addr));
+        env::dump_events(addr);
+        $fatal(1, "TEST FAILED: operations hang");
+      end
+    end
+  endtask
+
+  task automatic hold_release();
+    hold_stop = -1;
+    filler_on = 1'b0;
+    filler_load_percent = 0;
+  endtask
+
+  // A reads-only hand-on held at its sender while two reads pass it
+  //
+  // Stop 0 reads a line from memory with stop 3's read recorded, so it hands
+  // on data and 14 tokens to stop 3 and keeps P and one token. Memory stop 5,
+  // upstream of stop 0, fills every data slot into stop 0, reserved or not,
+  // so the hand-on waits in stop 0's queue while reads from stop 1 (short of
+  // stop 3) and stop 4 (beyond it) pass. The request table makes stop 4 the
+  // hand-on's dest and fdest, stops 1 and 3 copy from it and stop 4 takes
+  // the rest.
+  task automatic test_proto_delayed_hand_on();
+    int unsigned sender = 0;
+    int unsigned recorded = 3;
+    int unsigned near = 1;
+    int unsigned far = 4;
+    line_addr_t addr = proto_line(1, 40);
+    int unsigned mem = home_stop(addr);
+    int unsigned ticket;
+    longint unsigned start;
+    longint unsigned granted;
+    longint unsigned probed = 0;
+    longint unsigned near_at = 0;
+    longint unsigned far_at = 0;
+    longint unsigned sent;
+    event_t hand_on;
+    int sends;
+    need_agents(4);
+    if ((sender + Stops - 1) % Stops != mem || ring_of(addr) != 0) begin
+      env::fail("delayed hand-on: the home memory stop must feed stop 0 on ring 0");
+      return;
+    end
+
+    // The line carries a store and is back at memory
+    own_line(far, addr, 1'b0);
+    fill_set(far, addr);
+    quiesce();
+    if (env::mon_hold(mem, addr) != TokensPerLine) begin
+      env::fail("delayed hand-on: the stored line did not go back to memory");
+      env::dump_events(addr);
+      return;
+    end
+
+    filler_start(1'b1);
+    hold_stop = int'(mem);
+    start = now;
+    ticket = env::issue(agent_at(sender), OP_LOAD, addr);
+    cycles(4);
+    void'(env::issue(agent_at(recorded), OP_LOAD, addr));
+    wait_ticket(ticket);
+    granted = now;
+
+    // Long after the grant the hand-on is decided and can only be queued
+    cycles(32);
+    foreach (probe_answers[index]) begin
+      if (probe_answers[index].stop == sender && probe_answers[index].addr == addr &&
+          probe_answers[index].cycle >= start) begin
+        probed = probe_answers[index].cycle;
+      end
+    end
+    if (env::count_sends(sender, addr) != 0) begin
+      env::fail("delayed hand-on: stop 0 sent its hand-on while its slots were held");
+      env::dump_events(addr);
+    end
+    void'(env::issue(agent_at(near), OP_LOAD, addr));
+    void'(env::issue(agent_at(far), OP_LOAD, addr));
+    while ((near_at == 0 || far_at == 0 || now <= near_at + 4 || now <= far_at + 4) &&
+           now - granted < EventLimit) begin
+      @(posedge clk_i);
+      sent = request_sent(near, addr, REQ_GETS, granted);
+      if (sent != 0) near_at = request_at(sent, addr, near, sender);
+      sent = request_sent(far, addr, REQ_GETS, granted);
+      if (sent != 0) far_at = request_at(sent, addr, far, sender);
+    end
+    hold_release();
+    wait_all();
+    quiesce();
+
+    // The case: one data message from stop 0, after both reads passed it
+    sends = sends_since(sender, addr, start, hand_on);
+    $display(
+        "delayed hand-on: grant in %0d, probe answer in %0d, reads at stop 0 in %0d and %0d, %0d message(s) from stop 0, first in %0d",
+        granted, probed, near_at, far_at, sends, sends != 0 ? hand_on.cycle : 0);
+    if (near_at == 0 || far_at == 0) begin
+      env::fail("delayed hand-on: a read did not reach the ring");
+    end else if (sends != 1) begin
+      env::fail($sformatf("delayed hand-on: stop 0 sent %0d messages, expected one hand-on", sends));
+    end else if (hand_on.cycle <= near_at || hand_on.cycle <= far_at) begin
+      env::fail($sformatf(
+                "delayed hand-on: the hand-on left in cycle %0d, before both reads had passed",
+                hand_on.cycle));
+    end else if (hand_on.kind != EV_DATA || hand_on.prio || hand_on.tokens != 14 ||
+                 hand_on.dest != far || hand_on.fdest != far) begin
+      env::fail($sformatf(
+                "delayed hand-on: %s, expected data and 14 tokens without P, dest and fdest %0d",
+                env::describe_event(hand_on), far));
+    end else begin
+      env::count_cover("queued hand-on extended");
+    end
+    if (sends != 0 && results[ticket].grant == GRANT_UNIQUE &&
+        (probed == 0 || probed >= hand_on.cycle)) begin
+      env::fail("delayed hand-on: stop 0's L1 was granted unique and not probed before the hand-on");
+    end
+
+    // Request table and take rule 3: stops 1 and 3 copy, stop 4 takes the rest
+    predict_none(addr);
+    env::pred_set(sender, addr, 2, 1'b1);
+    env::pred_set(near, addr, 1, 1'b0);
+    env::pred_set(recorded, addr, 1, 1'b0);
+    env::pred_set(far, addr, 12, 1'b0);
+    env::check_pred(addr, "delayed hand-on");
+    if (errors != 0) env::dump_events(addr);
   endtask
 
   // ---------------------------------------------------------------------------
