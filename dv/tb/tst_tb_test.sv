@@ -1549,6 +1549,127 @@ module tst_tb_test #(
     if (errors != 0) env::dump_events(addr);
   endtask
 
+  // A COLLECT victim answered before its COLLECT leaves
+  //
+  // Stop 0 holds P and 15 tokens of a line with no L1 copy and stop 3 holds
+  // the last token. Seven loads fill the rest of stop 0's set, and an eighth
+  // pushes the line out as a COLLECT victim while stop 4 reads or writes it,
+  // 8 cycles before to 24 cycles after that load. Each offset is sorted by
+  // what the ring shows and held to the outcome of that order. The sweep runs
+  // with home stop 5, where a victim going home passes stop 4, and again with
+  // home stop 2, where it does not.
+  task automatic test_victim_collect_race();
+    int unsigned holder = 0;
+    int unsigned other = 3;
+    int unsigned asker = 4;
+    int windows = 0;
+    int skipped = 0;
+    string window_offsets = "";
+    need_agents(4);
+    for (int unsigned pass = 0; pass < 66; pass++) begin
+      int offset = int'(pass % 33) - 8;
+      for (int unsigned kind = 0; kind < 2; kind++) begin
+        int unsigned round = 2 * pass + kind;
+        line_addr_t addr = proto_line(pass < 33 ? 1 : 0, 300 + round);
+        bit write = kind != 0;
+        longint unsigned asked;
+        longint unsigned finished = 0;
+        result_t result;
+        longint unsigned start;
+        longint unsigned collect;
+        event_t answer;
+        int sends;
+        string order;
+        bit built;
+
+        // Stop 0 keeps P and 15 tokens, stop 3 one
+        own_line(holder, addr, 1'b0);
+        run(agent_at(other), OP_LOAD, addr, result);
+        for (int unsigned way = 1; way < CFG.WAYS; way++) begin
+          void'(env::issue(agent_at(holder), OP_LOAD, env::same_set(addr, way)));
+        end
+        wait_all();
+        quiesce();
+        built = env::mon_hold(holder, addr) == 15 && env::mon_prio(holder, addr);
+        if (!built) skipped++;
+
+        start = now;
+        if (offset < 0) begin
+          void'(env::issue(agent_at(asker), write ? OP_STORE : OP_LOAD, addr));
+          cycles(-offset);
+          void'(env::issue(agent_at(holder), OP_LOAD, env::same_set(addr, CFG.WAYS)));
+        end else begin
+          void'(env::issue(agent_at(holder), OP_LOAD, env::same_set(addr, CFG.WAYS)));
+          cycles(offset);
+          void'(env::issue(agent_at(asker), write ? OP_STORE : OP_LOAD, addr));
+        end
+        wait_all_for(addr);
+        quiesce();
+
+        collect = request_sent(holder, addr, REQ_COLLECT, start);
+        sends = sends_since(holder, addr, start, answer);
+        asked = request_sent(asker, addr, write ? REQ_GETM : REQ_GETS, start);
+        asked = asked != 0 ? request_at(asked, addr, asker, holder) : 0;
+        foreach (events[index]) begin
+          if (events[index].kind == EV_TAKE && events[index].stop == holder &&
+              events[index].addr == addr && events[index].cycle >= start) begin
+            finished = events[index].cycle;
+          end
+        end
+        predict_none(addr);
+        if (!built) begin
+          order = "not built, the line left stop 0 before the last load";
+        end else if (collect == 0 && sends == 1 && answer.kind == EV_DATA && answer.prio &&
+            answer.tokens == 15 && answer.dest == asker) begin
+          // The victim entry or, for a write, the tags sent everything to stop 4
+          order = write ? "answered before any COLLECT" : "victim entry answered, COLLECT dropped";
+          env::pred_set(asker, addr, write ? 16 : 15, 1'b1);
+          if (!write) env::pred_set(other, addr, 1, 1'b0);
+          if (!write) begin
+            windows++;
+            window_offsets = {window_offsets, $sformatf(" %0d/%0d", home_stop(addr), offset)};
+            env::count_cover("COLLECT victim answered before it left");
+          end
+        end else if (collect != 0 && answer.kind == EV_DATA && answer.prio &&
+                     answer.tokens == TokensPerLine && answer.dest == asker) begin
+          // The COLLECT recorded the request and sent everything on completion
+          order = "COLLECT left first";
+          env::pred_set(asker, addr, 16, 1'b1);
+        end else if (collect != 0 && answer.kind == EV_DATA && answer.prio &&
+                     answer.tokens == TokensPerLine && answer.dest == home_stop(addr) &&
+                     finished != 0 && asked > finished) begin
+          // The request came after the COLLECT completed and stop 4 took the victim on its way
+          order = "request after the COLLECT completed";
+          env::pred_set(asker, addr, 16, 1'b1);
+        end else if (!write && collect != 0 && answer.kind == EV_DATA && !answer.prio &&
+                     answer.tokens == 1 && answer.dest == asker) begin
+          // The tags answered the read, then the COLLECT took everything home
+          order = "read answered from the tags";
+          env::pred_set(home_stop(addr), addr, 16, 1'b1);
+        end else begin
+          order = "unexpected";
+          env::fail($sformatf(
+                    "victim collect race, offset %0d, %s, home %0d: %0d messages from stop 0, request at stop 0 in %0d, COLLECT sent in %0d",
+                    offset, write ? "write" : "read", home_stop(addr), sends, asked, collect));
+          env::dump_events(addr);
+        end
+        $display("victim collect race, home %0d, offset %0d, %s: %s", home_stop(addr), offset,
+                 write ? "write" : "read", order);
+        if (built && order != "unexpected") env::check_pred(addr, $sformatf("victim collect race, %s", order));
+
+        // Stop 4 takes the other lines, so the next round finds stop 0's set empty
+        for (int unsigned way = 1; way <= CFG.WAYS; way++) begin
+          void'(env::issue(agent_at(asker), OP_STORE, env::same_set(addr, way)));
+        end
+        wait_all();
+        quiesce();
+      end
+    end
+    $display("victim collect race: the read met the unsent victim entry at home/offset%s (%0d), %0d rounds not built",
+             window_offsets, windows, skipped);
+    if (windows == 0) env::fail("victim collect race: no offset met the victim entry before its COLLECT");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Random traffic
   // ---------------------------------------------------------------------------
@@ -2049,6 +2170,15 @@ module tst_tb_test #(
     if (test_name == "reset_traffic") begin
       test_matched = 1'b1;
       test_reset_traffic();
+      test_ran = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "victim_collect_race") begin
+      test_matched = 1'b1;
+      test_victim_collect_race();
       test_ran = 1'b1;
     end
   end
