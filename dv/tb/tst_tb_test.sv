@@ -1549,6 +1549,123 @@ module tst_tb_test #(
     if (errors != 0) env::dump_events(addr);
   endtask
 
+  // More queued answers with P at one stop than 16
+  //
+  // Stop 0 holds 24 lines whole. With its data slots held full, stops 1 and 3
+  // store to 12 lines each, so stop 0 queues 24 answers with P, and stop 4
+  // reads all 24, which extends the queued answers its 16 MSHRs reach.
+  task automatic test_open_overflow();
+    int unsigned holder = 0;
+    int unsigned reader = 4;
+    int unsigned lines = 24;
+    int unsigned mem = (holder + Stops - 1) % Stops;
+    line_addr_t addr[24];
+    int unsigned storer[24];
+    longint unsigned getm_at[24];
+    longint unsigned gets_at[24];
+    longint unsigned start;
+    longint unsigned released;
+    int queued = 0;
+    int reads_passed = 0;
+    int extended = 0;
+    int extended_late = 0;
+    result_t result;
+    need_agents(4);
+    if (stop_kind(mem) != STOP_MEM) begin
+      env::fail("open overflow: a memory stop must feed stop 0");
+      return;
+    end
+    for (int unsigned index = 0; index < lines; index++) begin
+      addr[index] = env::line_at(0, index % 2, 5000 + index / 2);
+      storer[index] = index < lines / 2 ? 1 : 3;
+      run(agent_at(holder), OP_STORE, addr[index], result);
+      run(agent_at(holder), OP_EVICT, addr[index], result);
+    end
+    quiesce();
+    for (int unsigned index = 0; index < lines; index++) begin
+      if (env::mon_hold(holder, addr[index]) != TokensPerLine) begin
+        env::fail($sformatf("open overflow: stop 0 does not hold line %h whole", addr[index]));
+        return;
+      end
+    end
+
+    // Burst with stop 0's data slots held
+    filler_start(1'b1);
+    hold_stop = int'(mem);
+    start = now;
+    for (int unsigned index = 0; index < lines; index++) begin
+      void'(env::issue(agent_at(storer[index]), OP_STORE, addr[index]));
+    end
+    cycles(8);
+    for (int index = lines - 1; index >= 0; index--) begin
+      void'(env::issue(agent_at(reader), OP_LOAD, addr[index]));
+    end
+    while (now - start < EventLimit) begin
+      int getms = 0;
+      int reads = 0;
+      for (int unsigned index = 0; index < lines; index++) begin
+        longint unsigned sent = request_sent(storer[index], addr[index], REQ_GETM, start);
+        getm_at[index] = sent != 0 ? request_at(sent, addr[index], storer[index], holder) : 0;
+        sent = request_sent(reader, addr[index], REQ_GETS, start);
+        gets_at[index] = sent != 0 ? request_at(sent, addr[index], reader, holder) : 0;
+        if (getm_at[index] != 0 && getm_at[index] + 4 < now) getms++;
+        if (gets_at[index] != 0 && gets_at[index] + 4 < now) reads++;
+      end
+      if (getms == lines && reads >= 16) break;
+      @(posedge clk_i);
+    end
+
+    // Answers decided and not yet sent
+    for (int unsigned index = 0; index < lines; index++) begin
+      event_t first;
+      if (getm_at[index] != 0 && getm_at[index] + 4 < now &&
+          sends_since(holder, addr[index], start, first) == 0) begin
+        queued++;
+      end
+    end
+    released = now;
+    $display("open overflow: %0d answers with P queued at stop 0 when its slots are released in cycle %0d",
+             queued, released);
+    hold_release();
+    wait_all();
+    quiesce();
+
+    // Every read that passed a queued answer extended it and drew no answer of its own
+    for (int unsigned index = 0; index < lines; index++) begin
+      event_t answer;
+      int sends = sends_since(holder, addr[index], start, answer);
+      int rank = 0;
+      for (int unsigned other = 0; other < lines; other++) begin
+        if (getm_at[other] < getm_at[index]) rank++;
+      end
+      if (sends != 1 || answer.kind != EV_DATA || !answer.prio ||
+          answer.dest != storer[index]) begin
+        env::fail($sformatf(
+                  "open overflow: line %h: %0d messages from stop 0, expected one with P to stop %0d",
+                  addr[index], sends, storer[index]));
+        env::dump_events(addr[index]);
+        continue;
+      end
+      if (gets_at[index] > getm_at[index] && gets_at[index] < answer.cycle) begin
+        reads_passed++;
+        if (answer.fdest != reader || !answer.store_pending) begin
+          env::fail($sformatf(
+                    "open overflow: line %h: the read passed the queued answer, which left as %s",
+                    addr[index], env::describe_event(answer)));
+          env::dump_events(addr[index]);
+        end else begin
+          extended++;
+          if (rank >= 16) extended_late++;
+        end
+      end
+    end
+    $display(
+        "open overflow: %0d reads passed queued answers, %0d extended them, %0d of those behind 16 others",
+        reads_passed, extended, extended_late);
+    if (queued <= 16) env::fail($sformatf("open overflow: only %0d answers were queued", queued));
+    if (extended_late == 0) env::fail("open overflow: no read extended an answer queued behind 16 others");
+  endtask
+
   // A COLLECT victim answered before its COLLECT leaves
   //
   // Stop 0 holds P and 15 tokens of a line with no L1 copy and stop 3 holds
@@ -2170,6 +2287,15 @@ module tst_tb_test #(
     if (test_name == "reset_traffic") begin
       test_matched = 1'b1;
       test_reset_traffic();
+      test_ran = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "open_overflow") begin
+      test_matched = 1'b1;
+      test_open_overflow();
       test_ran = 1'b1;
     end
   end
