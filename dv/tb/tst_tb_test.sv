@@ -1787,6 +1787,105 @@ module tst_tb_test #(
     if (windows == 0) env::fail("victim collect race: no offset met the victim entry before its COLLECT");
   endtask
 
+  // L1-present bits of ways reused at once
+  //
+  // Agent 0 fills one set with loads and stores, and after an offset misses
+  // on eight more lines of the set, which evicts lines just granted, while
+  // some of the stored lines are written back. Then another agent stores to
+  // all sixteen lines: agent 0's L1 must see one probe for each line it holds
+  // and none for the others. Agent 0 then reads every line back.
+  function automatic bit stored(int unsigned way);
+    return way < 8 ? way % 2 == 0 : way % 3 == 0;
+  endfunction
+
+  task automatic test_l1_bit_reuse();
+    int unsigned owner = agent_stop(0);
+    int unsigned rounds = 64;
+    int unsigned empty_probes = 0;
+    int unsigned probes = 0;
+    need_agents(2);
+    for (int unsigned round = 0; round < rounds; round++) begin
+      int unsigned writer = 1 + round % (agents - 1);
+      int unsigned offset = round % 32;
+      bit write_back = round / 32 % 2 == 0;
+      line_addr_t base = line_addr_t'(64'h1_0000 + 64'(round) * 64'(CFG.SETS) * 16 +
+                                      64'(round % CFG.SETS));
+      line_addr_t addr[16];
+      bit held[16];
+      longint unsigned start;
+      longint unsigned step;
+      int unsigned count[16];
+      for (int unsigned way = 0; way < 16; way++) begin
+        addr[way] = env::same_set(base, way);
+        count[way] = 0;
+      end
+
+      // Fill, then refill the ways of lines just granted
+      start = now;
+      for (int unsigned way = 0; way < 8; way++) begin
+        void'(env::issue(0, stored(way) ? OP_STORE : OP_LOAD, addr[way]));
+      end
+      cycles(offset);
+      for (int unsigned way = 8; way < 16; way++) begin
+        void'(env::issue(0, stored(way) ? OP_STORE : OP_LOAD, addr[way]));
+      end
+
+      // Only written lines leave the L1 by themselves, through a writeback
+      if (write_back) begin
+        for (int unsigned way = 0; way < 16; way++) begin
+          if (stored(way)) void'(env::issue(0, OP_EVICT, addr[way]));
+        end
+      end
+      wait_all();
+      quiesce();
+      foreach (probe_answers[index]) begin
+        if (probe_answers[index].stop == owner && probe_answers[index].cycle >= start &&
+            !probe_answers[index].had_copy) begin
+          empty_probes++;
+          if (!write_back) begin
+            env::fail($sformatf(
+                      "L1 bit reuse, round %0d, offset %0d: agent 0's L1 probed for line %h, which it never held or had lost to a probe",
+                      round, offset, probe_answers[index].addr));
+          end
+        end
+      end
+
+      // The writer takes every line
+      for (int unsigned way = 0; way < 16; way++) held[way] = env::has_l1_copy(owner, addr[way]);
+      step = now;
+      for (int unsigned way = 0; way < 16; way++) void'(env::issue(writer, OP_STORE, addr[way]));
+      wait_all();
+      quiesce();
+      foreach (probe_answers[index]) begin
+        if (probe_answers[index].stop != owner || probe_answers[index].cycle < step) continue;
+        probes++;
+        for (int unsigned way = 0; way < 16; way++) begin
+          if (probe_answers[index].addr == addr[way]) count[way]++;
+        end
+        if (!probe_answers[index].had_copy) begin
+          env::fail($sformatf(
+                    "L1 bit reuse, round %0d: agent 0's L1 probed for line %h, which it does not hold",
+                    round, probe_answers[index].addr));
+        end
+      end
+      for (int unsigned way = 0; way < 16; way++) begin
+        if (count[way] != 32'(held[way])) begin
+          env::fail($sformatf(
+                    "L1 bit reuse, round %0d, offset %0d: line %h probed %0d times, its L1 copy %s",
+                    round, offset, addr[way], count[way], held[way] ? "was held" : "was not held"));
+        end
+      end
+
+      // Every line read back
+      for (int unsigned way = 0; way < 16; way++) void'(env::issue(0, OP_LOAD, addr[way]));
+      wait_all();
+    end
+    quiesce();
+    $display(
+        "L1 bit reuse: %0d rounds, %0d probes of held lines by the writers, %0d probes found no copy while lines were refilled",
+        rounds, probes, empty_probes);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Random traffic
   // ---------------------------------------------------------------------------
@@ -2305,6 +2404,15 @@ module tst_tb_test #(
     if (test_name == "victim_collect_race") begin
       test_matched = 1'b1;
       test_victim_collect_race();
+      test_ran = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "l1_bit_reuse") begin
+      test_matched = 1'b1;
+      test_l1_bit_reuse();
       test_ran = 1'b1;
     end
   end
