@@ -1886,6 +1886,119 @@ module tst_tb_test #(
         rounds, probes, empty_probes);
   endtask
 
+  // Snoop answers that wait for an L1 probe
+  //
+  // Agent 0 holds lines its L1 keeps unique, every other one written, so each
+  // read by another agent needs a downgrade probe first. The latency runs from
+  // the handshake of the probe answer's last beat to the answer on agent 0's
+  // ring output, both as the monitor and the L1 model sample them.
+  task automatic probe_phase(int unsigned mode, int unsigned first, string label);
+    int unsigned holder = agent_stop(0);
+    int unsigned lines = 2 * (agents - 1);
+    int unsigned hist[2][64];
+    int unsigned count[2] = '{0, 0};
+    int unsigned sum[2] = '{0, 0};
+    int unsigned worst[2] = '{0, 0};
+    int unsigned best[2] = '{0, 0};
+    int unsigned first_worst = 0;
+    longint unsigned start;
+    result_t result;
+    foreach (hist[dirty, index]) hist[dirty][index] = 0;
+    for (int unsigned index = 0; index < lines; index++) begin
+      run(0, index % 2 == 0 ? OP_STORE : OP_LOAD, env::line_at(0, 0, first + index), result);
+    end
+    quiesce();
+    filler_free_every = mode == 1 ? 4 : 0;
+    filler_load_percent = mode == 2 ? 75 : 0;
+    filler_on = mode != 0;
+    cycles(4 * Stops);
+    start = now;
+    for (int unsigned index = 0; index < lines; index++) begin
+      run(1 + index % (agents - 1), OP_LOAD, env::line_at(0, 0, first + index), result);
+    end
+    hold_release();
+    quiesce();
+    for (int unsigned index = 0; index < lines; index++) begin
+      line_addr_t addr = env::line_at(0, 0, first + index);
+      int unsigned reader = agent_stop(1 + index % (agents - 1));
+      probe_answer_t probe;
+      bit probed = 1'b0;
+      longint unsigned answered = 0;
+      int unsigned latency;
+      int unsigned dirty;
+      foreach (probe_answers[entry]) begin
+        if (probe_answers[entry].stop == holder && probe_answers[entry].addr == addr &&
+            probe_answers[entry].cycle >= start) begin
+          probe  = probe_answers[entry];
+          probed = 1'b1;
+        end
+      end
+      foreach (events[entry]) begin
+        if (answered == 0 && events[entry].kind inside {EV_TOK, EV_DATA} &&
+            events[entry].stop == holder && events[entry].addr == addr &&
+            events[entry].dest == reader && events[entry].cycle >= start) begin
+          answered = events[entry].cycle;
+        end
+      end
+      if (!probed || answered == 0) begin
+        env::fail($sformatf("%s: read of %h by stop %0d drew %s", label, addr, reader,
+                            !probed ? "no probe of agent 0's L1" : "no answer from agent 0"));
+        env::dump_events(addr);
+        continue;
+      end
+      if (answered <= probe.cycle) begin
+        env::fail($sformatf("%s: agent 0 answered the read of %h in cycle %0d, before its L1 in %0d",
+                            label, addr, answered, probe.cycle));
+        continue;
+      end
+      latency = int'(answered - probe.cycle);
+      dirty = 32'(probe.dirty);
+      hist[dirty][latency>63?63 : latency]++;
+      if (count[dirty] == 0 || latency < best[dirty]) best[dirty] = latency;
+      if (latency > worst[dirty]) worst[dirty] = latency;
+      if (int'(answered - probe.first_cycle) > first_worst) begin
+        first_worst = int'(answered - probe.first_cycle);
+      end
+      sum[dirty] += latency;
+      count[dirty]++;
+    end
+    for (int dirty = 0; dirty < 2; dirty++) begin
+      string histogram = "";
+      for (int index = 0; index < 64; index++) begin
+        if (hist[dirty][index] != 0) begin
+          histogram = {histogram, $sformatf(" %0d:%0d", index, hist[dirty][index])};
+        end
+      end
+      $display(
+          "probe answer to ring, %s, %s probe answers: %0d, min %0d, mean %s, max %0d cycles, histogram%s",
+          label, dirty != 0 ? "dirty" : "clean", count[dirty], best[dirty],
+          mean_text(sum[dirty], count[dirty]), worst[dirty], histogram);
+    end
+    $display("probe answer to ring, %s: at most %0d cycles from the first beat of the probe answer",
+             label, first_worst);
+    if (count[0] + count[1] != lines) begin
+      env::fail($sformatf("%s: %0d of %0d answers measured", label, count[0] + count[1], lines));
+    end
+    if (mode != 2 && (worst[0] > 6 || worst[1] > 6)) begin
+      env::fail($sformatf("%s: an answer left %0d cycles after the probe answer, target 6", label,
+                          worst[0] > worst[1] ? worst[0] : worst[1]));
+    end
+  endtask
+
+  task automatic test_snoop_probe_latency();
+    need_agents(2);
+    for (int ring = 0; ring < 2; ring++) begin
+      for (int home = 0; home < 2; home++) begin
+        filler_line[ring][home] = env::line_at(ring, home, 4000);
+        poison[filler_line[ring][home]] = 1'b1;
+        touched[filler_line[ring][home]] = 1'b1;
+      end
+    end
+    probe_phase(0, 2100, "idle ring");
+    probe_phase(1, 2200, "one slot in four free");
+    probe_phase(2, 2300, "random 75% load, reported only");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Random traffic
   // ---------------------------------------------------------------------------
@@ -2413,6 +2526,15 @@ module tst_tb_test #(
     if (test_name == "l1_bit_reuse") begin
       test_matched = 1'b1;
       test_l1_bit_reuse();
+      test_ran = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "snoop_probe_latency") begin
+      test_matched = 1'b1;
+      test_snoop_probe_latency();
       test_ran = 1'b1;
     end
   end
