@@ -1999,6 +1999,118 @@ module tst_tb_test #(
     probe_phase(2, 2300, "random 75% load, reported only");
   endtask
 
+  // Hits while GETMs take tokens and read no data
+  //
+  // Agent 0 holds one token, without P, of each line of a pool the other
+  // agents own, so a GETM for a pool line makes it send its token and write
+  // its snoop copy, and no data is read. Meanwhile its L1 hits on eight lines
+  // the L2 holds whole, one load at a time.
+  bit stream_done;
+
+  task automatic token_stream(line_addr_t pool[$], int unsigned shift);
+    for (int unsigned index = 0; index < pool.size(); index++) begin
+      void'(env::issue(1 + (index + shift) % (agents - 1), OP_STORE, pool[index]));
+      cycles(4);
+    end
+    stream_done = 1'b1;
+  endtask
+
+  task automatic test_hit_under_token_snoops();
+    int unsigned hitter = agent_stop(0);
+    line_addr_t pool[$];
+    line_addr_t hits[8];
+    int unsigned count = 0;
+    int unsigned late = 0;
+    int unsigned sum = 0;
+    int unsigned worst = 0;
+    int unsigned overlapped = 0;
+    int unsigned token_answers = 0;
+    result_t result;
+    need_agents(4);
+    for (int unsigned index = 0; index < 96; index++) pool.push_back(line_addr_t'(64'h8000 + index));
+    for (int unsigned index = 0; index < 8; index++) begin
+      hits[index] = line_addr_t'(64'h9000 + index);
+      run(0, OP_STORE, hits[index], result);
+      run(0, OP_EVICT, hits[index], result);
+    end
+    foreach (pool[index]) void'(env::issue(1 + index % (agents - 1), OP_STORE, pool[index]));
+    wait_all();
+
+    for (int unsigned round = 0; round < 2; round++) begin
+      longint unsigned start;
+
+      // Agent 0 takes one token of every pool line
+      foreach (pool[index]) void'(env::issue(0, OP_LOAD, pool[index]));
+      wait_all();
+      quiesce();
+      foreach (pool[index]) begin
+        if (env::mon_hold(hitter, pool[index]) != 1 || env::mon_prio(hitter, pool[index])) begin
+          env::fail($sformatf("hit under token snoops: agent 0 holds %0d tokens of %h, expected 1",
+                              env::mon_hold(hitter, pool[index]), pool[index]));
+          return;
+        end
+      end
+
+      // The stream of GETMs, and hits until it has passed
+      start = now;
+      stream_done = 1'b0;
+      fork
+        token_stream(pool, round + 1);
+      join_none
+      while (!stream_done || open_tickets != 0) begin
+        for (int unsigned index = 0; index < 8 && (!stream_done || open_tickets != 0); index++) begin
+          int unsigned latency;
+          bit met = 1'b0;
+          run(0, OP_LOAD, hits[index], result);
+          env::expect_result(result, 1'b1, CORE_READ_SHARED,
+                             CFG.EXCLUSIVE_GRANT ? GRANT_UNIQUE : GRANT_SHARED,
+                             "hit under token snoops");
+          latency = int'(result.first_beat_cycle - result.accept_cycle);
+          foreach (events[event_index]) begin
+            if (events[event_index].kind == EV_TOK && events[event_index].stop == hitter &&
+                stop_kind(events[event_index].dest) == STOP_AGENT &&
+                events[event_index].cycle >= result.accept_cycle &&
+                events[event_index].cycle <= result.first_beat_cycle + 2) begin
+              met = 1'b1;
+            end
+          end
+          count++;
+          sum += latency;
+          if (met) overlapped++;
+          if (latency > worst) worst = latency;
+          if (latency != HitLatency) begin
+            late++;
+            if (late <= 8) begin
+              env::fail($sformatf(
+                        "hit under token snoops: first beat %0d cycles after acceptance (cycle %0d), expected %0d",
+                        latency, result.accept_cycle, HitLatency));
+            end
+          end
+          run(0, OP_EVICT, hits[index], result);
+        end
+      end
+      foreach (events[index]) begin
+        if (events[index].kind == EV_TOK && events[index].stop == hitter &&
+            stop_kind(events[index].dest) == STOP_AGENT && events[index].cycle >= start) begin
+          token_answers++;
+        end
+      end
+      quiesce();
+    end
+    $display(
+        "hit latency under token-only snoops: %0d hits, %0d with a token answer of agent 0 in flight, mean %s, max %0d cycles, %0d not 8; %0d token answers",
+        count, overlapped, mean_text(sum, count), worst, late, token_answers);
+    if (late > 8) env::fail($sformatf("hit under token snoops: %0d hits in all missed 8 cycles", late));
+    if (token_answers != 2 * pool.size()) begin
+      env::fail($sformatf("hit under token snoops: %0d token answers from agent 0, expected %0d",
+                          token_answers, 2 * pool.size()));
+    end
+    if (overlapped < 16) begin
+      env::fail($sformatf("hit under token snoops: only %0d hits overlapped a token answer",
+                          overlapped));
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Random traffic
   // ---------------------------------------------------------------------------
@@ -2535,6 +2647,15 @@ module tst_tb_test #(
     if (test_name == "snoop_probe_latency") begin
       test_matched = 1'b1;
       test_snoop_probe_latency();
+      test_ran = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "hit_under_token_snoops") begin
+      test_matched = 1'b1;
+      test_hit_under_token_snoops();
       test_ran = 1'b1;
     end
   end
