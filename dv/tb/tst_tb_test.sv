@@ -2027,9 +2027,9 @@ module tst_tb_test #(
     int unsigned token_answers = 0;
     result_t result;
     need_agents(4);
-    for (int unsigned index = 0; index < 96; index++) pool.push_back(line_addr_t'(64'h8000 + index));
+    for (int unsigned index = 0; index < 96; index++) pool.push_back(line_addr_t'(64'h8000 + 64'(index)));
     for (int unsigned index = 0; index < 8; index++) begin
-      hits[index] = line_addr_t'(64'h9000 + index);
+      hits[index] = line_addr_t'(64'h9000 + 64'(index));
       run(0, OP_STORE, hits[index], result);
       run(0, OP_EVICT, hits[index], result);
     end
