@@ -1521,7 +1521,8 @@ module tst_tb_test #(
     if (near_at == 0 || far_at == 0) begin
       env::fail("delayed hand-on: a read did not reach the ring");
     end else if (sends != 1) begin
-      env::fail($sformatf("delayed hand-on: stop 0 sent %0d messages, expected one hand-on", sends));
+      env::fail($sformatf("delayed hand-on: stop 0 sent %0d messages, expected one hand-on",
+                          sends));
     end else if (hand_on.cycle <= near_at || hand_on.cycle <= far_at) begin
       env::fail($sformatf(
                 "delayed hand-on: the hand-on left in cycle %0d, before both reads had passed",
@@ -1536,7 +1537,8 @@ module tst_tb_test #(
     end
     if (sends != 0 && results[ticket].grant == GRANT_UNIQUE &&
         (probed == 0 || probed >= hand_on.cycle)) begin
-      env::fail("delayed hand-on: stop 0's L1 was granted unique and not probed before the hand-on");
+      env::fail(
+          "delayed hand-on: stop 0's L1 was granted unique and not probed before the hand-on");
     end
 
     // Request table and take rule 3: stops 1 and 3 copy, stop 4 takes the rest
@@ -1624,8 +1626,9 @@ module tst_tb_test #(
       end
     end
     released = now;
-    $display("open overflow: %0d answers with P queued at stop 0 when its slots are released in cycle %0d",
-             queued, released);
+    $display(
+        "open overflow: %0d answers with P queued at stop 0 when its slots are released in cycle %0d",
+        queued, released);
     hold_release();
     wait_all();
     quiesce();
@@ -1663,7 +1666,9 @@ module tst_tb_test #(
         "open overflow: %0d reads passed queued answers, %0d extended them, %0d of those behind 16 others",
         reads_passed, extended, extended_late);
     if (queued <= 16) env::fail($sformatf("open overflow: only %0d answers were queued", queued));
-    if (extended_late == 0) env::fail("open overflow: no read extended an answer queued behind 16 others");
+    if (extended_late == 0) begin
+      env::fail("open overflow: no read extended an answer queued behind 16 others");
+    end
   endtask
 
   // A COLLECT victim answered before its COLLECT leaves
@@ -1772,7 +1777,9 @@ module tst_tb_test #(
         end
         $display("victim collect race, home %0d, offset %0d, %s: %s", home_stop(addr), offset,
                  write ? "write" : "read", order);
-        if (built && order != "unexpected") env::check_pred(addr, $sformatf("victim collect race, %s", order));
+        if (built && order != "unexpected") begin
+          env::check_pred(addr, $sformatf("victim collect race, %s", order));
+        end
 
         // Stop 4 takes the other lines, so the next round finds stop 0's set empty
         for (int unsigned way = 1; way <= CFG.WAYS; way++) begin
@@ -1782,9 +1789,12 @@ module tst_tb_test #(
         quiesce();
       end
     end
-    $display("victim collect race: the read met the unsent victim entry at home/offset%s (%0d), %0d rounds not built",
-             window_offsets, windows, skipped);
-    if (windows == 0) env::fail("victim collect race: no offset met the victim entry before its COLLECT");
+    $display(
+        "victim collect race: the read met the unsent victim entry at home/offset%s (%0d), %0d rounds not built",
+        window_offsets, windows, skipped);
+    if (windows == 0) begin
+      env::fail("victim collect race: no offset met the victim entry before its COLLECT");
+    end
   endtask
 
   // L1-present bits of ways reused at once
@@ -1947,8 +1957,9 @@ module tst_tb_test #(
         continue;
       end
       if (answered <= probe.cycle) begin
-        env::fail($sformatf("%s: agent 0 answered the read of %h in cycle %0d, before its L1 in %0d",
-                            label, addr, answered, probe.cycle));
+        env::fail($sformatf(
+                  "%s: agent 0 answered the read of %h in cycle %0d, before its L1 in %0d", label,
+                  addr, answered, probe.cycle));
         continue;
       end
       latency = int'(answered - probe.cycle);
@@ -2027,7 +2038,9 @@ module tst_tb_test #(
     int unsigned token_answers = 0;
     result_t result;
     need_agents(4);
-    for (int unsigned index = 0; index < 96; index++) pool.push_back(line_addr_t'(64'h8000 + 64'(index)));
+    for (int unsigned index = 0; index < 96; index++) begin
+      pool.push_back(line_addr_t'(64'h8000 + 64'(index)));
+    end
     for (int unsigned index = 0; index < 8; index++) begin
       hits[index] = line_addr_t'(64'h9000 + 64'(index));
       run(0, OP_STORE, hits[index], result);
@@ -2058,7 +2071,7 @@ module tst_tb_test #(
         token_stream(pool, round + 1);
       join_none
       while (!stream_done || open_tickets != 0) begin
-        for (int unsigned index = 0; index < 8 && (!stream_done || open_tickets != 0); index++) begin
+        for (int unsigned index = 0; index < 8; index++) begin
           int unsigned latency;
           bit met = 1'b0;
           run(0, OP_LOAD, hits[index], result);
@@ -2100,7 +2113,9 @@ module tst_tb_test #(
     $display(
         "hit latency under token-only snoops: %0d hits, %0d with a token answer of agent 0 in flight, mean %s, max %0d cycles, %0d not 8; %0d token answers",
         count, overlapped, mean_text(sum, count), worst, late, token_answers);
-    if (late > 8) env::fail($sformatf("hit under token snoops: %0d hits in all missed 8 cycles", late));
+    if (late > 8) begin
+      env::fail($sformatf("hit under token snoops: %0d hits in all missed 8 cycles", late));
+    end
     if (token_answers != 2 * pool.size()) begin
       env::fail($sformatf("hit under token snoops: %0d token answers from agent 0, expected %0d",
                           token_answers, 2 * pool.size()));
