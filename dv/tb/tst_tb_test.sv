@@ -1565,6 +1565,8 @@ module tst_tb_test #(
     int unsigned storer[24];
     longint unsigned getm_at[24];
     longint unsigned gets_at[24];
+    int unsigned store_ticket[24];
+    int unsigned load_ticket[24];
     longint unsigned start;
     longint unsigned released;
     int queued = 0;
@@ -1596,11 +1598,11 @@ module tst_tb_test #(
     hold_stop = int'(mem);
     start = now;
     for (int unsigned index = 0; index < lines; index++) begin
-      void'(env::issue(agent_at(storer[index]), OP_STORE, addr[index]));
+      store_ticket[index] = env::issue(agent_at(storer[index]), OP_STORE, addr[index]);
     end
     cycles(8);
     for (int index = lines - 1; index >= 0; index--) begin
-      void'(env::issue(agent_at(reader), OP_LOAD, addr[index]));
+      load_ticket[index] = env::issue(agent_at(reader), OP_LOAD, addr[index]);
     end
     while (now - start < EventLimit) begin
       int getms = 0;
@@ -1630,7 +1632,22 @@ module tst_tb_test #(
         "open overflow: %0d answers with P queued at stop 0 when its slots are released in cycle %0d",
         queued, released);
     hold_release();
-    wait_all();
+    while (open_tickets != 0) begin
+      @(posedge clk_i);
+      if (now - released > DrainLimit) begin
+        env::fail($sformatf("open overflow: %0d operations still open after %0d cycles",
+                            open_tickets, DrainLimit));
+        for (int unsigned index = 0; index < lines; index++) begin
+          if (!results[store_ticket[index]].done || !results[load_ticket[index]].done) begin
+            $display("line %h, store %s, load %s:", addr[index],
+                     results[store_ticket[index]].done ? "done" : "open",
+                     results[load_ticket[index]].done ? "done" : "open");
+            env::dump_events(addr[index]);
+          end
+        end
+        $fatal(1, "TEST FAILED: operations hang");
+      end
+    end
     quiesce();
 
     // Every read that passed a queued answer extended it and drew no answer of its own
