@@ -2111,9 +2111,20 @@ module tst_tb_test #(
           if (latency != HitLatency) begin
             late++;
             if (late <= 8) begin
+              foreach (events[event_index]) begin
+                if (events[event_index].kind == EV_REQ && events[event_index].stop != hitter &&
+                    request_at(events[event_index].cycle, events[event_index].addr,
+                               events[event_index].stop, hitter) + 4 >= result.accept_cycle &&
+                    request_at(events[event_index].cycle, events[event_index].addr,
+                               events[event_index].stop, hitter) <= result.first_beat_cycle) begin
+                  $display("  %s, at agent 0 in %0d", env::describe_event(events[event_index]),
+                           request_at(events[event_index].cycle, events[event_index].addr,
+                                      events[event_index].stop, hitter));
+                end
+              end
               env::fail($sformatf(
-                        "hit under token snoops: first beat %0d cycles after acceptance (cycle %0d), expected %0d",
-                        latency, result.accept_cycle, HitLatency));
+                        "hit under token snoops: line %h, first beat %0d cycles after acceptance (cycle %0d), expected %0d",
+                        hits[index], latency, result.accept_cycle, HitLatency));
             end
           end
           run(0, OP_EVICT, hits[index], result);
