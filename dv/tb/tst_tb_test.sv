@@ -1981,6 +1981,11 @@ module tst_tb_test #(
       end
       latency = int'(answered - probe.cycle);
       dirty = 32'(probe.dirty);
+      if (latency > 6) begin
+        $display("  %s: line %h, %s probe answer in %0d (first beat %0d), answer to stop %0d in %0d",
+                 label, addr, probe.dirty ? "dirty" : "clean", probe.cycle, probe.first_cycle,
+                 reader, answered);
+      end
       hist[dirty][latency>63?63 : latency]++;
       if (count[dirty] == 0 || latency < best[dirty]) best[dirty] = latency;
       if (latency > worst[dirty]) worst[dirty] = latency;
