@@ -1394,13 +1394,15 @@ module tst_tb_test #(
     return sent + 64'(hops(ring_of(addr), source, stop)) - 1;
   endfunction
 
-  // Token and data messages a stop sent for a line at or after a cycle; the first is returned
+  // Token and data messages a stop sent for a line at or after a cycle; the first is returned.
+  // Token messages to a memory stop are returns passed on from the return buffer and left out.
   function automatic int sends_since(int unsigned stop, line_addr_t addr, longint unsigned after,
                                      output event_t first);
     int count = 0;
     foreach (events[index]) begin
       if (events[index].kind inside {EV_TOK, EV_DATA} && events[index].stop == stop &&
-          events[index].addr == addr && events[index].cycle >= after) begin
+          events[index].addr == addr && events[index].cycle >= after &&
+          !(events[index].kind == EV_TOK && stop_kind(events[index].dest) == STOP_MEM)) begin
         if (count == 0) first = events[index];
         count++;
       end
@@ -1690,13 +1692,14 @@ module tst_tb_test #(
 
   // A COLLECT victim answered before its COLLECT leaves
   //
-  // Stop 0 holds P and 15 tokens of a line with no L1 copy and stop 3 holds
-  // the last token. Seven loads fill the rest of stop 0's set, and an eighth
-  // pushes the line out as a COLLECT victim while stop 4 reads or writes it,
-  // 8 cycles before to 24 cycles after that load. Each offset is sorted by
-  // what the ring shows and held to the outcome of that order. The sweep runs
-  // with home stop 5, where a victim going home passes stop 4, and again with
-  // home stop 2, where it does not.
+  // Stop 0 holds P and 15 tokens of a line and stop 3 holds the last token.
+  // Seven loads fill the rest of stop 0's set, and an eighth pushes the line
+  // out as a COLLECT victim while stop 4 reads or writes it, 8 cycles before
+  // to 24 cycles after that load. Each offset is sorted by what the ring
+  // shows and held to the outcome of that order. The sweep runs three times:
+  // with home stop 5, where a victim going home passes stop 4, then with a
+  // shared L1 copy at stop 0, whose back-invalidation delays the COLLECT, and
+  // last with home stop 2, where a victim going home does not pass stop 4.
   task automatic test_victim_collect_race();
     int unsigned holder = 0;
     int unsigned other = 3;
@@ -1705,11 +1708,12 @@ module tst_tb_test #(
     int skipped = 0;
     string window_offsets = "";
     need_agents(4);
-    for (int unsigned pass = 0; pass < 66; pass++) begin
+    for (int unsigned pass = 0; pass < 99; pass++) begin
       int offset = int'(pass % 33) - 8;
+      bit l1_copy = pass / 33 == 1;
       for (int unsigned kind = 0; kind < 2; kind++) begin
         int unsigned round = 2 * pass + kind;
-        line_addr_t addr = proto_line(pass < 33 ? 1 : 0, 300 + round);
+        line_addr_t addr = proto_line(pass < 66 ? 1 : 0, 300 + round);
         bit write = kind != 0;
         longint unsigned asked;
         longint unsigned finished = 0;
@@ -1722,7 +1726,7 @@ module tst_tb_test #(
         bit built;
 
         // Stop 0 keeps P and 15 tokens, stop 3 one
-        own_line(holder, addr, 1'b0);
+        own_line(holder, addr, l1_copy);
         run(agent_at(other), OP_LOAD, addr, result);
         for (int unsigned way = 1; way < CFG.WAYS; way++) begin
           void'(env::issue(agent_at(holder), OP_LOAD, env::same_set(addr, way)));
@@ -1766,7 +1770,9 @@ module tst_tb_test #(
           if (!write) env::pred_set(other, addr, 1, 1'b0);
           if (!write) begin
             windows++;
-            window_offsets = {window_offsets, $sformatf(" %0d/%0d", home_stop(addr), offset)};
+            window_offsets = {
+              window_offsets, $sformatf(" %0d%s/%0d", home_stop(addr), l1_copy ? "L1" : "", offset)
+            };
             env::count_cover("COLLECT victim answered before it left");
           end
         end else if (collect != 0 && answer.kind == EV_DATA && answer.prio &&
@@ -1792,8 +1798,8 @@ module tst_tb_test #(
                     offset, write ? "write" : "read", home_stop(addr), sends, asked, collect));
           env::dump_events(addr);
         end
-        $display("victim collect race, home %0d, offset %0d, %s: %s", home_stop(addr), offset,
-                 write ? "write" : "read", order);
+        $display("victim collect race, home %0d%s, offset %0d, %s: %s", home_stop(addr),
+                 l1_copy ? ", L1 copy" : "", offset, write ? "write" : "read", order);
         if (built && order != "unexpected") begin
           env::check_pred(addr, $sformatf("victim collect race, %s", order));
         end
