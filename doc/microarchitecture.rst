@@ -85,6 +85,12 @@ Channels
      - ring stop
      - ``ring_tok_t``, ``ring_data_t``
      - valid/ready, ready means injected this cycle
+   * - early data line
+     - snoop engine
+     - ring stop
+     - late flag with the data offer, ``line_data_t``
+     - the line of a data message injected with the flag follows in the next
+       cycle
    * - request injection
      - MSHR file
      - ring stop
@@ -120,6 +126,11 @@ Channels
      - stop, MSHR, evict, core port
      - ``busy_line_t`` x 4
      - registered state (stage 0 is the stop's input)
+   * - queued data lines
+     - snoop engine
+     - MSHR file
+     - ``queued_lines_t``
+     - registered state
    * - victim view
      - evict
      - snoop engine, core port
@@ -263,5 +274,52 @@ Local order, as the protocol chapter finally states it, adds three holds to
 the busy-line rule: the outbound queue injects nothing for a line that has a
 request in stage 0 or 1, a return lookup takes a pipeline slot and is a busy
 line, and no local request for a line leaves while a data message for that line
-is queued at this stop. The last one needs the outbound queue to report queued
-data lines to the stop and is not built yet (see the README's known issues).
+is queued at this stop.
+
+For the last hold the outbound queue counts its data messages, from the push
+to the injection, in 32 groups of lines (line address bits 5 to 1, bit 0 being
+the ring), and exports a registered bit per group (``queued_lines_t``). The
+MSHR file leaves out of request injection every entry whose group bit is set
+on its ring. A request can thus wait behind a data message of another line of
+its group, which costs a few cycles and never lets a request out early. The
+bit is a flop, so the request injection, and with it the stop's take path,
+sees no comparator fed by the snoop decision.
+
+Outbound queue
+--------------
+
+The queue keeps its descriptors in a RAM in decision order. Messages that a
+passing request can still change also hold an entry of the open-message
+table, which stage 1 compares every cycle and which gives the message its
+final dest, fdest and store-pending bit when it is injected. The table has
+(A - 1) x ``MSHRS`` + ``VICTIMS`` + ``RETURN_ENTRIES`` entries for A agents,
+the bound of the protocol chapter (section Requests), so a snoop answer with P
+always finds one. The MSHR file and the evict unit keep a reserve of four free
+entries, counted from the previous cycle's state.
+
+A snoop answer moves through the engine as follows, counted from the cycle
+the request is in the stop's input register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - step
+   * - 0
+     - MSHR and victim compare, snoop-copy read
+   * - 1
+     - tag compare and decision, push into the issue window, data read
+   * - 2
+     - token message offered, or a data message offered with the late flag
+   * - 3
+     - the line leaves the data array's output register
+   * - 3 to 6
+     - the answer is on the ring output
+
+A data message offered in cycle 2 takes its slot in the stop's output register
+without its line, and the stop puts the line from the data array's output
+register on the ring output in cycle 3. The line thus reaches the next stop
+from a flop in the data array rather than from the stop's output register, and
+that path must be kept short in the layout. With one data slot in four free, a
+data answer that needs no probe has four slot chances, in cycles 2 to 5, and
+is on the ring by cycle 6.

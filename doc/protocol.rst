@@ -135,6 +135,19 @@ queues data and one token for stop 9 and keeps P and 2 tokens. If a GETM from
 stop 12 passes next, stop 5 queues P, 2 tokens and the dirty line for stop 12
 behind the first answer.
 
+A queued message that a passing request can still change (a message with P,
+a reads-only hand-on, or a victim message or return that a writer can turn
+round) must never miss that change, however many are queued, and their number
+at one stop is bounded. Such a message either answers an outstanding request
+of another agent, or goes home from a victim entry or a return buffer entry
+that stays allocated until the message has left the stop. No two messages of
+the first kind answer the same request, because a line has at most one queued
+message with P and one queued hand-on, and they serve different agents. With
+A agents on the ring, a stop therefore never holds more than
+(A - 1) x ``MSHRS`` + ``VICTIMS`` + ``RETURN_ENTRIES`` of them: 218 in the
+full-size build and 58 in the small one. The snoop engine keeps an entry for
+each, so no merge is lost.
+
 Taking messages
 ---------------
 
@@ -250,7 +263,10 @@ c. The following rules keep that order in the pipelined design:
   that line is in stage 0 or 1, so the stage-1 decision can still extend or
   turn round a queued message.
 * No local request for a line is injected while a data message for that line
-  waits in this stop's outbound queue.
+  waits in this stop's outbound queue. The hold lasts from the cycle after the
+  message was queued until the cycle after it was injected, and a stop may
+  hold a request longer than that (behind a data message of another line, for
+  example) but never shorter. COLLECT requests are held like the others.
 * The stage-1 decision uses the snoop copy read in stage 0, with the snoop
   write of the previous cycle bypassed, because the register file returns the
   old word on a same-cycle read.
