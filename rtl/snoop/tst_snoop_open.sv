@@ -134,14 +134,16 @@ module tst_snoop_open #(
         end
       end
 
-      if (push_valid_i && push_i.open_valid) begin
-        entry_q[push_i.open_idx].valid         <= 1'b1;
-        entry_q[push_i.open_idx].open          <= 1'b1;
-        entry_q[push_i.open_idx].kind          <= push_kind;
-        entry_q[push_i.open_idx].addr          <= push_i.desc.addr;
-        entry_q[push_i.open_idx].dest          <= push_i.desc.dest;
-        entry_q[push_i.open_idx].fdest         <= push_i.desc.fdest;
-        entry_q[push_i.open_idx].store_pending <= push_i.desc.store_pending;
+      for (int i = 0; i < Entries; i++) begin
+        if (push_valid_i && push_i.open_valid && (push_i.open_idx == IdxBits'(i))) begin
+          entry_q[i].valid         <= 1'b1;
+          entry_q[i].open          <= 1'b1;
+          entry_q[i].kind          <= push_kind;
+          entry_q[i].addr          <= push_i.desc.addr;
+          entry_q[i].dest          <= push_i.desc.dest;
+          entry_q[i].fdest         <= push_i.desc.fdest;
+          entry_q[i].store_pending <= push_i.desc.store_pending;
+        end
       end
 
       for (int i = 0; i < Entries; i++) begin

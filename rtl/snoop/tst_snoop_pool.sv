@@ -202,6 +202,17 @@ module tst_snoop_pool #(
            (busy_i[1].valid && (busy_i[1].addr == addr));
   endfunction
 
+  // Open entries padded to the index range, so a stray index reads an empty entry
+  open_entry_t [2**tst_snoop_pkg::OpenIdxBits-1:0] open_padded;
+
+  for (genvar i = 0; i < 2 ** tst_snoop_pkg::OpenIdxBits; i++) begin : g_open_padded
+    if (i < OpenEntries) begin : g_entry
+      assign open_padded[i] = open_entries_i[i];
+    end else begin : g_empty
+      assign open_padded[i] = '0;
+    end
+  end
+
   // Data side: line buffer head, the line arriving this cycle, or the line
   // arriving in the next
   track_t     arrive;
@@ -263,9 +274,9 @@ module tst_snoop_pool #(
     data_inject_o.dest          = head_desc.desc.dest;
     data_inject_o.data          = head_data;
     if (head_desc.open_valid) begin
-      data_inject_o.dest          = open_entries_i[head_desc.open_idx].dest;
-      data_inject_o.fdest         = open_entries_i[head_desc.open_idx].fdest;
-      data_inject_o.store_pending = open_entries_i[head_desc.open_idx].store_pending;
+      data_inject_o.dest          = open_padded[head_desc.open_idx].dest;
+      data_inject_o.fdest         = open_padded[head_desc.open_idx].fdest;
+      data_inject_o.store_pending = open_padded[head_desc.open_idx].store_pending;
     end
   end
 
@@ -300,9 +311,9 @@ module tst_snoop_pool #(
     tok_inject_o.fdest         = tok_desc.desc.fdest;
     tok_inject_o.dest          = tok_desc.desc.dest;
     if (tok_desc.open_valid) begin
-      tok_inject_o.dest          = open_entries_i[tok_desc.open_idx].dest;
-      tok_inject_o.fdest         = open_entries_i[tok_desc.open_idx].fdest;
-      tok_inject_o.store_pending = open_entries_i[tok_desc.open_idx].store_pending;
+      tok_inject_o.dest          = open_padded[tok_desc.open_idx].dest;
+      tok_inject_o.fdest         = open_padded[tok_desc.open_idx].fdest;
+      tok_inject_o.store_pending = open_padded[tok_desc.open_idx].store_pending;
     end
   end
 
