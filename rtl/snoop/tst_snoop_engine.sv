@@ -25,6 +25,7 @@ module tst_snoop_engine #(
   output logic                                                 data_inject_valid_o,
   output ring_data_t                                           data_inject_o,
   input  logic                                                 data_inject_ready_i,
+  output tst_pkg::queued_lines_t                               queued_o,
   // tag array, snoop copy
   output tst_pkg::busy_line_t                                  tag_rd_o,
   input  tst_pkg::tag_way_t         [            CFG.WAYS-1:0] tag_rd_ways_i,
@@ -60,6 +61,7 @@ module tst_snoop_engine #(
   import tst_snoop_pkg::*;
 
   localparam int unsigned Returns = CFG.RETURN_ENTRIES;
+  localparam int unsigned OpenEntries = tst_snoop_pkg::open_table_size(CFG);
 
   // Return buffer
   return_entry_t [   Returns-1:0] ret_entries;
@@ -99,6 +101,7 @@ module tst_snoop_engine #(
   logic                          push_valid;
   snoop_desc_t                   push;
   open_merge_t                   open_merge;
+  logic        [OpenEntries-1:0] open_merge_mask;
   logic        [OpenEntries-1:0] open_release;
   open_entry_t [OpenEntries-1:0] open_entries;
   logic                          open_free_valid;
@@ -118,6 +121,7 @@ module tst_snoop_engine #(
     .push_valid_i(push_valid),
     .push_i      (push),
     .merge_i     (open_merge),
+    .merge_mask_i(open_merge_mask),
     .free_i      (open_release),
     .entries_o   (open_entries),
     .free_valid_o(open_free_valid),
@@ -169,6 +173,7 @@ module tst_snoop_engine #(
     .open_free_valid_i (open_free_valid),
     .open_free_idx_i   (open_free_idx),
     .open_merge_o      (open_merge),
+    .open_merge_mask_o (open_merge_mask),
     .push_valid_o      (pipe_push_valid),
     .push_o            (pipe_push),
     .answer_o          (pipe_answer),
@@ -206,7 +211,10 @@ module tst_snoop_engine #(
     .pool_free_i      (pool_free),
     .pool_count_i     (pool_count),
     .insert_valid_o   (insert_valid),
-    .insert_o         (insert)
+    .insert_o         (insert),
+    .data_left_i      (data_inject_valid_o && data_inject_ready_i),
+    .data_left_addr_i (data_inject_o.addr),
+    .queued_o         (queued_o)
   );
 
   // Issue window
