@@ -1723,9 +1723,15 @@ module tst_tb_test #(
         event_t answer;
         int sends;
         string order;
+        string kind_name;
+        string copy_note;
         bit built;
 
         // Stop 0 keeps P and 15 tokens, stop 3 one
+        kind_name = "read";
+        if (write) kind_name = "write";
+        copy_note = "";
+        if (l1_copy) copy_note = ", L1 copy";
         own_line(holder, addr, l1_copy);
         run(agent_at(other), OP_LOAD, addr, result);
         for (int unsigned way = 1; way < CFG.WAYS; way++) begin
@@ -1771,7 +1777,7 @@ module tst_tb_test #(
           if (!write) begin
             windows++;
             window_offsets = {
-              window_offsets, $sformatf(" %0d%s/%0d", home_stop(addr), l1_copy ? "L1" : "", offset)
+              window_offsets, $sformatf(" %0d%s/%0d", home_stop(addr), copy_note, offset)
             };
             env::count_cover("COLLECT victim answered before it left");
           end
@@ -1795,11 +1801,11 @@ module tst_tb_test #(
           order = "unexpected";
           env::fail($sformatf(
                     "victim collect race, offset %0d, %s, home %0d: %0d messages from stop 0, request at stop 0 in %0d, COLLECT sent in %0d",
-                    offset, write ? "write" : "read", home_stop(addr), sends, asked, collect));
+                    offset, kind_name, home_stop(addr), sends, asked, collect));
           env::dump_events(addr);
         end
         $display("victim collect race, home %0d%s, offset %0d, %s: %s", home_stop(addr),
-                 l1_copy ? ", L1 copy" : "", offset, write ? "write" : "read", order);
+                 copy_note, offset, kind_name, order);
         if (built && order != "unexpected") begin
           env::check_pred(addr, $sformatf("victim collect race, %s", order));
         end
