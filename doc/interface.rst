@@ -203,11 +203,13 @@ single beat with ``last`` set. The L1 must answer without waiting on
 grant was for before answering a probe for that line, and answers a probe for
 a line still in its writeback buffer with that data (``dirty`` set). The L2
 never issues a probe for a line while a response for that line has been sent
-and not accepted.
+and not accepted. It accepts no first beat of a writeback while a probe of its
+line is offered or waits for its answer, so a line in the writeback buffer is
+still there when the L1 answers.
 
 After a probe the L1 copy is gone (invalidate) or shared (downgrade). A
-writeback that crosses a probe for its line is dropped on arrival, because
-the probe answer already carried its data.
+writeback that arrives after the answer to a probe of its line is dropped,
+because the answer already carried its data.
 
 Ring
 ----
@@ -239,6 +241,17 @@ is served normally. The ring, every agent and the memory stops are reset
 together; resetting one agent alone while others run loses tokens and is
 outside the protocol. While ``rst_ni`` is low every ready output is low and
 every ring output is invalid.
+
+No line contents survive a reset. Once the walk is done the L2 holds no copy
+and no token, and the data of every line it or its L1 held is lost, dirty
+lines included. The L1 is reset with its agent, because the L2 answers no
+request accepted before the reset and no longer knows which lines the L1
+holds. Each memory stop leaves reset holding all 16 tokens of every line it is
+home to and returns every line with the contents it had at power-up. A store
+made before a reset is therefore never seen after it. A load after a reset
+returns the latest store made since the reset, or the power-up contents when
+there is none, and the testbench's reference model starts the store order of
+every line again at each reset.
 
 Registers
 ---------

@@ -5,6 +5,9 @@ module tb;
 
   localparam tst_cfg_t Cfg = TstCfgSmall;
   localparam int Rings = 2;
+  // The 6-cycle target counts to the cycle the answer is on the ring, which is
+  // the cycle after the engine hands it to the stop
+  localparam int Target = 5;
 
   logic              clk;
   logic              rst_n;
@@ -67,6 +70,7 @@ module tb;
       "returns":      test = 5;
       "hand_on":      test = 6;
       "random":       test = 7;
+      "open_burst":   test = 8;
       default: begin
         $error("unknown test %s", name);
         $fatal(1);
@@ -100,14 +104,30 @@ module tb;
            g_ring[0].u_harness.n_merge_prio, g_ring[0].u_harness.n_merge_hand_on,
            g_ring[0].u_harness.n_turn, g_ring[0].u_harness.n_probe, g_ring[0].u_harness.n_unit_push,
            g_ring[0].u_harness.n_free, g_ring[0].u_harness.n_same_line, g_ring[0].u_harness.n_own,
-           g_ring[0].u_harness.n_first_access, g_ring[0].u_harness.max_pending);
+           g_ring[0].u_harness.n_first_access, g_ring[0].u_harness.max_pending,
+           g_ring[0].u_harness.max_open);
     report(1, g_ring[1].u_harness.n_record, g_ring[1].u_harness.n_holder,
            g_ring[1].u_harness.n_claim, g_ring[1].u_harness.n_absorb,
            g_ring[1].u_harness.n_reinject, g_ring[1].u_harness.n_ret_take,
            g_ring[1].u_harness.n_merge_prio, g_ring[1].u_harness.n_merge_hand_on,
            g_ring[1].u_harness.n_turn, g_ring[1].u_harness.n_probe, g_ring[1].u_harness.n_unit_push,
            g_ring[1].u_harness.n_free, g_ring[1].u_harness.n_same_line, g_ring[1].u_harness.n_own,
-           g_ring[1].u_harness.n_first_access, g_ring[1].u_harness.max_pending);
+           g_ring[1].u_harness.n_first_access, g_ring[1].u_harness.max_pending,
+           g_ring[1].u_harness.max_open);
+
+    // The latency test needs slots taken before the line is read
+    if (test == 3) begin
+      need(0, "data messages sent a cycle early", g_ring[0].u_harness.n_late, 20);
+      need(1, "data messages sent a cycle early", g_ring[1].u_harness.n_late, 20);
+    end
+    $display("data messages sent a cycle early: %0d and %0d", g_ring[0].u_harness.n_late,
+             g_ring[1].u_harness.n_late);
+
+    // Only the probe bypass test sends no data
+    if (test != 2) begin
+      need(0, "cycles with a queued data line", g_ring[0].u_harness.n_queued_group, 1);
+      need(1, "cycles with a queued data line", g_ring[1].u_harness.n_queued_group, 1);
+    end
 
     g_ring[0].u_harness.print_latency();
     g_ring[1].u_harness.print_latency();
@@ -119,16 +139,19 @@ module tb;
       if (messages[r] == 0) begin
         $error("ring %0d: no message was checked", r);
       end
-      if ((test == 3 || test == 2) && latency[r] > 6) begin
-        $error("ring %0d: snoop answer took %0d cycles, target is 6", r, latency[r]);
+      if ((test == 3 || test == 2) && latency[r] > Target) begin
+        $error("ring %0d: snoop answer handed to the stop after %0d cycles, limit is %0d", r,
+               latency[r], Target);
       end
-      if (latency_probe[r] > 6) begin
-        $error("ring %0d: answer injected %0d cycles after its probe answer, target is 6", r,
-               latency_probe[r]);
+      if (latency_probe[r] > Target) begin
+        $error("ring %0d: answer handed to the stop %0d cycles after its probe answer, limit is %0d",
+               r, latency_probe[r], Target);
       end
     end
-    if (shortfall != 0 || total_errors() != 0 || (test == 3 && (latency[0] > 6 || latency[1] > 6)) ||
-        latency_probe[0] > 6 || latency_probe[1] > 6 || messages[0] == 0 || messages[1] == 0) begin
+    if (shortfall != 0 || total_errors() != 0 ||
+        (test == 3 && (latency[0] > Target || latency[1] > Target)) ||
+        latency_probe[0] > Target || latency_probe[1] > Target || messages[0] == 0 ||
+        messages[1] == 0) begin
       $fatal(1, "TEST FAILED: %0d errors", total_errors());
     end
     $display("TEST PASSED");
@@ -151,7 +174,7 @@ module tb;
   task automatic report(int ring, int n_record, int n_holder, int n_claim, int n_absorb,
                         int n_reinject, int n_ret_take, int n_merge_prio, int n_merge_hand_on,
                         int n_turn, int n_probe, int n_unit_push, int n_free, int n_same_line,
-                        int n_own, int n_first_access, int max_pending);
+                        int n_own, int n_first_access, int max_pending, int max_open);
     // One line per cover point, as the other tests print them
     cover_line(ring, "record", n_record);
     cover_line(ring, "holder note", n_holder);
@@ -168,7 +191,8 @@ module tb;
     cover_line(ring, "same line back to back", n_same_line);
     cover_line(ring, "own request ignored", n_own);
     cover_line(ring, "request in the first cycle after reset", n_first_access);
-    $display("ring %0d: deepest outbound queue %0d", ring, max_pending);
+    $display("ring %0d: deepest outbound queue %0d, most open messages %0d", ring, max_pending,
+             max_open);
     case (test)
       0: begin
         need(ring, "probes", n_probe, 10);
@@ -185,6 +209,11 @@ module tb;
         need(ring, "queued returns turned round", n_turn, 5);
       end
       6: need(ring, "hand-on extensions", n_merge_hand_on, 5);
+      // The old table held 16 messages
+      8: begin
+        need(ring, "open messages queued at once", max_open, 17);
+        need(ring, "P-message merges", n_merge_prio, 100);
+      end
       default: begin
         need(ring, "records", n_record, 5);
         need(ring, "holder notes", n_holder, 5);
