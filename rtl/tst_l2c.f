@@ -12,7 +12,6 @@ rtl/snoop/tst_snoop_pipe.sv
 rtl/snoop/tst_snoop_pool.sv
 rtl/snoop/tst_snoop_retbuf.sv
 rtl/snoop/tst_snoop_engine.sv
-rtl/tag/tst_tag_update_queue.sv
 rtl/tag/tst_tag_bank.sv
 rtl/tag/tst_tag_array.sv
 rtl/data/tst_data_bank.sv

@@ -1,4 +1,4 @@
-// Two-port RAM wrapper, one read and one write port, one-cycle read latency
+// Two-port RAM wrapper, one read and one write port with a bit mask, one-cycle read latency
 module tst_ram_1r1w #(
   parameter int unsigned DEPTH = 256,
   parameter int unsigned WIDTH = 32
@@ -9,7 +9,8 @@ module tst_ram_1r1w #(
   output logic [        WIDTH-1:0] rdata_o,
   input  logic                     we_i,
   input  logic [$clog2(DEPTH)-1:0] waddr_i,
-  input  logic [        WIDTH-1:0] wdata_i
+  input  logic [        WIDTH-1:0] wdata_i,
+  input  logic [        WIDTH-1:0] wmask_i
 );
 
 `ifndef SYNTHESIS
@@ -19,7 +20,7 @@ module tst_ram_1r1w #(
 
   always_ff @(posedge clk_i) begin
     if (we_i) begin
-      mem_q[waddr_i] <= wdata_i;
+      mem_q[waddr_i] <= (mem_q[waddr_i] & ~wmask_i) | (wdata_i & wmask_i);
     end
     if (re_i) begin
       rdata_o <= mem_q[raddr_i];
@@ -59,8 +60,10 @@ module tst_ram_1r1w #(
     logic [WIDTH-1:0] mem_q[DEPTH];
 
     always_ff @(posedge clk_i) begin
-      if (we_i) begin
-        mem_q[waddr_i] <= wdata_i;
+      for (int unsigned bit_index = 0; bit_index < WIDTH; bit_index++) begin
+        if (we_i && wmask_i[bit_index]) begin
+          mem_q[waddr_i][bit_index] <= wdata_i[bit_index];
+        end
       end
       if (re_i) begin
         rdata_o <= mem_q[raddr_i];
@@ -81,11 +84,13 @@ module tst_ram_1r1w #(
     logic [RowBits-1:0] read_row;
     logic [RowBits-1:0] write_row;
     logic [Cols*TileWidth-1:0] tile_wdata;
+    logic [Cols*TileWidth-1:0] tile_wmask;
     logic [2**RowBits-1:0][Cols*TileWidth-1:0] tile_rdata;
 
     assign tile_raddr = TileAddrBits'(raddr_i[LowBits-1:0]);
     assign tile_waddr = TileAddrBits'(waddr_i[LowBits-1:0]);
     assign tile_wdata = (Cols * TileWidth)'(wdata_i);
+    assign tile_wmask = (Cols * TileWidth)'(wmask_i);
 
     if (Rows > 1) begin : g_row
       assign read_row  = raddr_i[AddrBits-1:TileAddrBits];
@@ -108,9 +113,11 @@ module tst_ram_1r1w #(
 
       for (genvar c = 0; c < Cols; c++) begin : g_cols
         logic [TileWidth-1:0] wd;
+        logic [TileWidth-1:0] wm;
         logic [TileWidth-1:0] rd;
 
         assign wd = tile_wdata[c*TileWidth+:TileWidth];
+        assign wm = tile_wmask[c*TileWidth+:TileWidth];
         assign tile_rdata[r][c*TileWidth+:TileWidth] = rd;
 
         case (Kind)
@@ -124,7 +131,7 @@ module tst_ram_1r1w #(
               .wen_in   (write_enable),
               .waddr_in (tile_waddr),
               .wdata_in (wd),
-              .wmask_in ('1)
+              .wmask_in (wm)
             );
           end
           1: begin : g_64x64
@@ -137,7 +144,7 @@ module tst_ram_1r1w #(
               .wen_in   (write_enable),
               .waddr_in (tile_waddr),
               .wdata_in (wd),
-              .wmask_in ('1)
+              .wmask_in (wm)
             );
           end
           2: begin : g_32x46
@@ -150,7 +157,7 @@ module tst_ram_1r1w #(
               .wen_in   (write_enable),
               .waddr_in (tile_waddr),
               .wdata_in (wd),
-              .wmask_in ('1)
+              .wmask_in (wm)
             );
           end
         endcase

@@ -166,7 +166,8 @@ module tst_snoop_outq #(
     .rdata_o(ram_rdata),
     .we_i   (ram_write && rst_ni),
     .waddr_i(wr_ptr_q),
-    .wdata_i(push_o)
+    .wdata_i(push_o),
+    .wmask_i('1)
   );
 
   function automatic logic [PtrBits-1:0] next_ptr(logic [PtrBits-1:0] ptr);

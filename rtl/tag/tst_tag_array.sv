@@ -1,10 +1,9 @@
-// Tag and state arrays. We keep a core copy in one-port RAMs and a snoop copy in
-// 1R1W register files, each in two banks by set bit 0, so that core and snoop
-// lookups never contend. Snoop writes are registered once and then land in both
-// copies together, while core-side writes land in the core copy at once and reach
-// the snoop copy through a queue per bank. Every read result is merged with the
-// writes its copy has not seen yet, and within a cycle the core-side write counts
-// as older than the snoop writes.
+// Tag and state arrays. Each ring bank holds a core copy and a snoop copy with
+// separate read ports and the same writes, so core and snoop lookups never
+// wait for each other or for writes. Core-side writes are registered per writer
+// and then written in age order, snoop writes are registered once and always
+// take the token fields' write port. Every read result is merged with the
+// writes that had not landed when the RAM was read.
 module tst_tag_array #(
   parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
   parameter type tag_way_t = tst_pkg::tag_way_t,
@@ -34,14 +33,15 @@ module tst_tag_array #(
   localparam int unsigned Rings = tst_pkg::MaxRings;
   localparam int unsigned Banks = 2;
   localparam int unsigned Writers = 3;
-  localparam int unsigned QueueDepth = 4;
   localparam int unsigned SetBits = tst_pkg::cfg_set_bits(CFG);
   localparam int unsigned BankSetBits = SetBits - 1;
   localparam int unsigned BankSets = CFG.SETS / Banks;
   localparam int unsigned TagBits = tst_pkg::cfg_tag_bits(CFG);
   localparam int unsigned StateBits = $bits(tst_pkg::line_state_t);
   localparam int unsigned WordBits = TagBits + StateBits;
+  localparam int unsigned SetWordBits = CFG.WAYS * WordBits;
   localparam int unsigned Fields = $bits(tst_pkg::tag_mask_t);
+  localparam int unsigned Pending = Writers + 3;
 
   // Field positions in a line word and in a field mask
   localparam int unsigned FieldL1Unique = 0;
@@ -53,8 +53,9 @@ module tst_tag_array #(
 
   typedef logic [SetBits-1:0] set_t;
   typedef logic [WordBits-1:0] word_t;
-  typedef word_t [CFG.WAYS-1:0] set_words_t;
+  typedef logic [SetWordBits-1:0] set_word_t;
   typedef logic [Fields-1:0] field_mask_t;
+  typedef logic [Writers-1:0] writer_mask_t;
 
   typedef struct packed {
     logic              valid;
@@ -63,6 +64,8 @@ module tst_tag_array #(
     field_mask_t       mask;
     word_t             word;
   } column_write_t;
+
+  localparam field_mask_t TokenFields = field_mask_t'((1 << FieldTokens) | (1 << FieldPrio));
 
   // The tag part of a pseudo-LRU address is not needed, only its set
   /* verilator lint_off UNUSEDSIGNAL */
@@ -101,9 +104,7 @@ module tst_tag_array #(
     write.valid = enable && snoop.valid;
     write.set = snoop.addr[SetBits-1:0];
     write.way = snoop.way;
-    write.mask = '0;
-    write.mask[FieldTokens] = 1'b1;
-    write.mask[FieldPrio] = 1'b1;
+    write.mask = TokenFields;
     write.word = '0;
     write.word[FieldTokens+:tst_pkg::TokenBits] = snoop.tokens;
     write.word[FieldPrio] = snoop.prio;
@@ -119,16 +120,27 @@ module tst_tag_array #(
     return bits;
   endfunction
 
-  function automatic set_words_t apply_write(set_words_t words, set_t set, column_write_t write);
-    word_t bits;
-    bits = field_bits(write.mask);
+  // A write's bits in the word of its whole set; these helpers read part of a write
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic set_word_t set_mask(column_write_t write, field_mask_t fields);
+    set_word_t mask;
+    mask = '0;
     for (int unsigned way = 0; way < CFG.WAYS; way++) begin
-      if (write.valid && (write.set == set) && (write.way == tst_pkg::way_idx_t'(way))) begin
-        words[way] = (words[way] & ~bits) | (write.word & bits);
+      if (write.valid && (write.way == tst_pkg::way_idx_t'(way))) begin
+        mask[way*WordBits+:WordBits] = field_bits(write.mask & fields);
       end
     end
-    return words;
+    return mask;
   endfunction
+
+  function automatic set_word_t set_words(column_write_t write);
+    return {CFG.WAYS{write.word}};
+  endfunction
+
+  function automatic logic same_line(column_write_t first, column_write_t second);
+    return (first.set == second.set) && (first.way == second.way);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic tag_way_t to_way(word_t word, set_t set);
     tag_way_t way;
@@ -139,6 +151,25 @@ module tst_tag_array #(
     way.state.l1_present = word[FieldL1Present];
     way.state.l1_unique = word[FieldL1Unique];
     return way;
+  endfunction
+
+  // Pending writes of a set, oldest first, laid over the RAM word. The merged
+  // bits come from flops alone, so the RAM data passes one and-or level.
+  function automatic set_word_t merge(set_word_t ram, set_t set,
+                                      column_write_t [Pending-1:0] pending);
+    set_word_t covered;
+    set_word_t value;
+    covered = '0;
+    value   = '0;
+    for (int unsigned index = 0; index < Pending; index++) begin
+      if (pending[index].valid && (pending[index].set == set)) begin
+        set_word_t bits;
+        bits = set_mask(pending[index], '1);
+        value = (value & ~bits) | (set_words(pending[index]) & bits);
+        covered = covered | bits;
+      end
+    end
+    return (ram & ~covered) | value;
   endfunction
 
   // Reset walk
@@ -163,7 +194,6 @@ module tst_tag_array #(
   logic          [Rings-1:0] ring_active;
   column_write_t [Rings-1:0] snoop_write;
   column_write_t [Rings-1:0] snoop_write_q;
-  column_write_t [Rings-1:0] snoop_write_2q;
   column_write_t [Banks-1:0] bank_snoop;
 
   always_comb begin
@@ -175,11 +205,9 @@ module tst_tag_array #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      snoop_write_q  <= '0;
-      snoop_write_2q <= '0;
+      snoop_write_q <= '0;
     end else begin
-      snoop_write_q  <= snoop_write;
-      snoop_write_2q <= snoop_write_q;
+      snoop_write_q <= snoop_write;
     end
   end
 
@@ -194,75 +222,136 @@ module tst_tag_array #(
     end
   end
 
-  // Core-side writes, round robin among the three writers
-  logic          [  Banks-1:0] queue_full;
-  column_write_t [Writers-1:0] request;
+  // Core-side writes wait one cycle in a register per writer, so the choice of
+  // the write below is made from flops. Ready is only shown with a request,
+  // because the MSHR file turns it into its outbound push valid. A snoop write
+  // is newer than every request already registered and supersedes their token
+  // fields.
+  column_write_t [Writers-1:0] request_q;
+  column_write_t [Writers-1:0] kept;
+  writer_mask_t  [Writers-1:0] older_q;
+  writer_mask_t  [Writers-1:0] older_d;
+  writer_mask_t  [Writers-1:0] same;
+  logic          [Writers-1:0] has_tokens;
   logic          [Writers-1:0] eligible;
   logic          [Writers-1:0] grant;
-  logic          [        1:0] winner;
-  logic          [        1:0] upd_next_q;
-  column_write_t               accepted;
-  tag_update_t                 accepted_update;
+  logic          [Writers-1:0] take;
+  logic          [Writers-1:0] stays;
+  column_write_t [Writers-1:0] newest;
+  column_write_t [  Banks-1:0] granted;
 
   always_comb begin
     for (int unsigned writer = 0; writer < Writers; writer++) begin
       logic bank;
-      logic clash;
-      request[writer] = from_update(upd_valid_i[writer], upd_i[writer]);
-      bank = request[writer].set[0];
-      clash = bank_snoop[bank].valid && (bank_snoop[bank].way == request[writer].way) &&
-          (request[writer].mask[FieldTokens] || request[writer].mask[FieldPrio]);
-      eligible[writer] = request[writer].valid && walk_done_q && !queue_full[bank] && !clash;
-    end
-
-    grant  = '0;
-    winner = '0;
-    for (int unsigned turn = 0; turn < Writers; turn++) begin
-      // Three bits, so the sum cannot wrap before the modulo
-      logic [2:0] candidate;
-      candidate = 3'(upd_next_q) + 3'(turn);
-      if (candidate >= 3'(Writers)) begin
-        candidate = candidate - 3'(Writers);
+      bank = request_q[writer].set[0];
+      kept[writer] = request_q[writer];
+      if (bank_snoop[bank].valid && same_line(request_q[writer], bank_snoop[bank])) begin
+        kept[writer].mask = request_q[writer].mask & ~TokenFields;
       end
-      for (int unsigned writer = 0; writer < Writers; writer++) begin
-        if ((candidate == 3'(writer)) && eligible[writer] && (grant == '0)) begin
-          grant[writer] = 1'b1;
-          winner = 2'(writer);
+      has_tokens[writer] = (kept[writer].mask & TokenFields) != '0;
+      eligible[writer]   = kept[writer].valid && !(has_tokens[writer] && bank_snoop[bank].valid);
+    end
+    for (int unsigned writer = 0; writer < Writers; writer++) begin
+      for (int unsigned other = 0; other < Writers; other++) begin
+        same[writer][other] = (other != writer) && request_q[other].valid &&
+          same_line(request_q[writer], request_q[other]);
+      end
+    end
+  end
+
+  // Oldest eligible request of each bank; a younger one may pass an older one
+  // that waits for the token port only when they name different lines
+  always_comb begin
+    for (int unsigned writer = 0; writer < Writers; writer++) begin
+      grant[writer] = eligible[writer];
+      for (int unsigned other = 0; other < Writers; other++) begin
+        if ((other != writer) && request_q[other].valid && older_q[other][writer] &&
+            ((eligible[other] && (request_q[other].set[0] == request_q[writer].set[0])) ||
+             same[writer][other])) begin
+          grant[writer] = 1'b0;
         end
       end
     end
+  end
 
-    // One-hot select by the grant
-    accepted = '0;
-    accepted_update = '0;
+  always_comb begin
     for (int unsigned writer = 0; writer < Writers; writer++) begin
-      if (grant[writer]) begin
-        accepted = request[writer];
-        accepted_update = upd_i[writer];
+      upd_ready_o[writer] = upd_valid_i[writer] && walk_done_q &&
+          (!request_q[writer].valid || grant[writer]);
+      take[writer] = upd_valid_i[writer] && upd_ready_o[writer];
+      stays[writer] = request_q[writer].valid && !grant[writer];
+    end
+  end
+
+  // Requests taken in one cycle are ordered by writer index
+  always_comb begin
+    for (int unsigned writer = 0; writer < Writers; writer++) begin
+      for (int unsigned other = 0; other < Writers; other++) begin
+        if (other == writer) begin
+          older_d[writer][other] = 1'b0;
+        end else if (take[writer] && take[other]) begin
+          older_d[writer][other] = writer < other;
+        end else if (take[other]) begin
+          older_d[writer][other] = stays[writer];
+        end else if (take[writer]) begin
+          older_d[writer][other] = 1'b0;
+        end else begin
+          older_d[writer][other] = older_q[writer][other];
+        end
       end
     end
-    accepted.valid = |grant;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      upd_next_q <= '0;
-    end else if (|grant) begin
-      upd_next_q <= (winner == 2'(Writers - 1)) ? '0 : winner + 1'b1;
+      request_q <= '0;
+      older_q   <= '0;
+    end else begin
+      older_q <= older_d;
+      for (int unsigned writer = 0; writer < Writers; writer++) begin
+        if (take[writer]) begin
+          request_q[writer] <= from_update(1'b1, upd_i[writer]);
+        end else if (stays[writer]) begin
+          request_q[writer] <= kept[writer];
+        end else begin
+          request_q[writer].valid <= 1'b0;
+        end
+      end
     end
   end
 
-  assign upd_ready_o = grant;
+  // Fields of a request that a newer request of the same line writes again
+  always_comb begin
+    for (int unsigned writer = 0; writer < Writers; writer++) begin
+      field_mask_t later;
+      later = '0;
+      for (int unsigned other = 0; other < Writers; other++) begin
+        if (same[writer][other] && older_q[writer][other]) begin
+          later = later | kept[other].mask;
+        end
+      end
+      newest[writer] = kept[writer];
+      newest[writer].mask = kept[writer].mask & ~later;
+    end
+  end
 
-  // Core lookups wait for snoop updates and core-side writes of their bank
-  logic core_bank;
+  always_comb begin
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      granted[bank] = '0;
+      for (int unsigned writer = 0; writer < Writers; writer++) begin
+        if (grant[writer] && (request_q[writer].set[0] == bank[0])) begin
+          granted[bank] = kept[writer];
+        end
+      end
+    end
+  end
+
+  // Core lookups, never held once the walk is done
   logic core_read;
   logic core_read_q;
   set_t core_set_q;
 
-  assign core_bank = core_rd_addr_i[0];
-  assign core_rd_ready_o = walk_done_q && !bank_snoop[core_bank].valid &&
-      !(accepted.valid && (accepted.set[0] == core_bank));
+  assign core_rd_ready_o = walk_done_q;
   assign core_read = core_rd_valid_i && core_rd_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -314,126 +403,83 @@ module tst_tag_array #(
     end
   end
 
-  // Banks of both copies and the core-to-snoop queues
-  set_words_t    [Banks-1:0]                 core_words;
-  set_words_t    [Banks-1:0]                 snoop_words;
-  logic          [Banks-1:0]                 drain_valid;
-  tag_update_t   [Banks-1:0]                 drain;
-  column_write_t [Banks-1:0]                 drain_write;
-  column_write_t [Banks-1:0]                 drained_q;
-  logic          [Banks-1:0][QueueDepth-1:0] queued_valid;
-  tag_update_t   [Banks-1:0][QueueDepth-1:0] queued;
+  // Banks. The granted request writes its line fields, and its token fields
+  // when no snoop write holds the token port.
+  set_word_t     [Banks-1:0]              core_words;
+  set_word_t     [Banks-1:0]              snoop_words;
+  column_write_t [Banks-1:0]              token_write;
+  column_write_t [Banks-1:0]              landed_core_q;
+  column_write_t [Banks-1:0]              landed_snoop_q;
+  column_write_t [Banks-1:0][Pending-1:0] pending;
 
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
-    logic push;
-
-    assign push = accepted.valid && (accepted.set[0] == 1'(bank));
-    assign drain_write[bank] = from_update(drain_valid[bank], drain[bank]);
+    assign token_write[bank] = bank_snoop[bank].valid ? bank_snoop[bank] : granted[bank];
 
     tst_tag_bank #(
-      .CFG      (CFG),
-      .SnoopCopy(1'b0)
-    ) u_core_copy (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (!walk_done_q),
-      .clear_set_i(walk_set_q),
-      .rd_valid_i (core_read && (core_bank == 1'(bank))),
-      .rd_set_i   (core_rd_addr_i[SetBits-1:1]),
-      .rd_word_o  (core_words[bank]),
-      .wr_valid_i ({push, bank_snoop[bank].valid}),
-      .wr_set_i   ({accepted.set[SetBits-1:1], bank_snoop[bank].set[SetBits-1:1]}),
-      .wr_way_i   ({accepted.way, bank_snoop[bank].way}),
-      .wr_mask_i  ({accepted.mask, bank_snoop[bank].mask}),
-      .wr_word_i  ({accepted.word, bank_snoop[bank].word})
+      .CFG(CFG)
+    ) u_bank (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (!walk_done_q),
+      .clear_set_i     (walk_set_q),
+      .core_rd_valid_i (core_read && (core_rd_addr_i[0] == 1'(bank))),
+      .core_rd_set_i   (core_rd_addr_i[SetBits-1:1]),
+      .core_rd_words_o (core_words[bank]),
+      .snoop_rd_valid_i(bank_read[bank]),
+      .snoop_rd_set_i  (bank_read_set[bank]),
+      .snoop_rd_words_o(snoop_words[bank]),
+      .line_wr_valid_i (granted[bank].valid && ((granted[bank].mask & ~TokenFields) != '0)),
+      .line_wr_set_i   (granted[bank].set[SetBits-1:1]),
+      .line_wr_mask_i  (set_mask(granted[bank], ~TokenFields)),
+      .line_wr_words_i (set_words(granted[bank])),
+      .token_wr_valid_i(token_write[bank].valid && ((token_write[bank].mask & TokenFields) != '0)),
+      .token_wr_set_i  (token_write[bank].set[SetBits-1:1]),
+      .token_wr_mask_i (set_mask(token_write[bank], TokenFields)),
+      .token_wr_words_i(set_words(token_write[bank]))
     );
 
-    tst_tag_bank #(
-      .CFG      (CFG),
-      .SnoopCopy(1'b1)
-    ) u_snoop_copy (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (!walk_done_q),
-      .clear_set_i(walk_set_q),
-      .rd_valid_i (bank_read[bank]),
-      .rd_set_i   (bank_read_set[bank]),
-      .rd_word_o  (snoop_words[bank]),
-      .wr_valid_i ({drain_write[bank].valid, bank_snoop[bank].valid}),
-      .wr_set_i   ({drain_write[bank].set[SetBits-1:1], bank_snoop[bank].set[SetBits-1:1]}),
-      .wr_way_i   ({drain_write[bank].way, bank_snoop[bank].way}),
-      .wr_mask_i  ({drain_write[bank].mask, bank_snoop[bank].mask}),
-      .wr_word_i  ({drain_write[bank].word, bank_snoop[bank].word})
-    );
-
-    tst_tag_update_queue #(
-      .CFG         (CFG),
-      .DEPTH       (QueueDepth),
-      .tag_update_t(tag_update_t)
-    ) u_to_snoop (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .push_i        (push),
-      .push_entry_i  (accepted_update),
-      .full_o        (queue_full[bank]),
-      .snoop_valid_i (bank_snoop[bank].valid),
-      .snoop_set_i   (bank_snoop[bank].set),
-      .snoop_way_i   (bank_snoop[bank].way),
-      .drain_enable_i(walk_done_q),
-      .drain_valid_o (drain_valid[bank]),
-      .drain_o       (drain[bank]),
-      .entry_valid_o (queued_valid[bank]),
-      .entry_o       (queued[bank])
-    );
+    // Writes a read of this cycle did not see: those landing now, the waiting
+    // requests, then the registered snoop write, which is the newest
+    always_comb begin
+      pending[bank][0] = landed_core_q[bank];
+      pending[bank][1] = landed_snoop_q[bank];
+      for (int unsigned writer = 0; writer < Writers; writer++) begin
+        pending[bank][2+writer] = newest[writer];
+        pending[bank][2+writer].valid = newest[writer].valid && (newest[writer].set[0] == 1'(bank));
+      end
+      pending[bank][Pending-1] = bank_snoop[bank];
+    end
   end
 
-  // A drained write lands at the edge, too late for a read issued in its cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      drained_q <= '0;
+      landed_core_q  <= '0;
+      landed_snoop_q <= '0;
     end else begin
-      drained_q <= drain_write;
+      landed_core_q  <= granted;
+      landed_snoop_q <= bank_snoop;
     end
   end
 
-  // Core result, merged with the snoop write of the read cycle
+  // Core result
   always_comb begin
-    set_words_t words;
-    words = core_words[core_set_q[0]];
-    for (int unsigned ring = 0; ring < Rings; ring++) begin
-      words = apply_write(words, core_set_q, snoop_write_q[ring]);
-    end
+    set_word_t words;
+    words = merge(core_words[core_set_q[0]], core_set_q, pending[core_set_q[0]]);
     for (int unsigned way = 0; way < CFG.WAYS; way++) begin
-      core_rd_ways_o[way] = to_way(words[way], core_set_q);
+      core_rd_ways_o[way] = to_way(words[way*WordBits+:WordBits], core_set_q);
     end
   end
 
-  // Snoop results, merged oldest first: writes that landed as the RAM was read,
-  // queued core-side writes, then the last snoop write. This cycle's core-side
-  // write is left out on purpose: every writer holds a line that is in snoop
-  // stage 0 or 1, so it cannot name the line looked up, and merging it would
-  // close a combinational loop through the writers' push handshakes.
+  // Snoop results
   always_comb begin
     for (int unsigned ring = 0; ring < Rings; ring++) begin
-      set_words_t words;
+      set_word_t words;
       set_t set;
-      logic bank;
       set   = snoop_set_q[ring];
-      bank  = set[0];
-      words = snoop_words[bank];
-      for (int unsigned other = 0; other < Rings; other++) begin
-        words = apply_write(words, set, snoop_write_2q[other]);
-      end
-      words = apply_write(words, set, drained_q[bank]);
-      for (int unsigned index = 0; index < QueueDepth; index++) begin
-        words =
-            apply_write(words, set, from_update(queued_valid[bank][index], queued[bank][index]));
-      end
-      for (int unsigned other = 0; other < Rings; other++) begin
-        words = apply_write(words, set, snoop_write_q[other]);
-      end
+      words = merge(snoop_words[set[0]], set, pending[set[0]]);
       for (int unsigned way = 0; way < CFG.WAYS; way++) begin
-        snoop_rd_ways_o[ring][way] = ring_active[ring] ? to_way(words[way], set) : '0;
+        snoop_rd_ways_o[ring][way] = ring_active[ring] ?
+          to_way(words[way*WordBits+:WordBits], set) : '0;
       end
     end
   end
@@ -479,24 +525,48 @@ module tst_tag_array #(
   // Handshakes
   // The MSHR file offers its write together with an outbound push and may
   // withdraw both, so writer 1 is not held to a stable request
-  for (genvar writer = 0; writer < Writers; writer += 2) begin : g_writer_check
+  for (genvar writer = 0; writer < Writers; writer += 2) begin : g_writer_hold
     a_upd_hold :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       upd_valid_i[writer] && !upd_ready_o[writer] |=> upd_valid_i[writer] && $stable(
-        upd_i[writer]
+      upd_i[writer]
     ))
     else $error("tst_tag_array: writer %0d dropped or changed a pending update", writer);
+  end
 
+  for (genvar writer = 0; writer < Writers; writer++) begin : g_writer_check
     a_upd_way :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       upd_valid_i[writer] |-> 32'(upd_i[writer].way) < CFG.WAYS)
     else $error("tst_tag_array: writer %0d way out of range", writer);
+
+    a_token_port_free :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant[writer] && has_tokens[writer] |-> !bank_snoop[request_q[writer].set[0]].valid)
+    else $error("tst_tag_array: writer %0d granted the token port of a snoop write", writer);
+
+    // Two waiting requests are always ordered one way
+    for (genvar other = writer + 1; other < Writers; other++) begin : g_order
+      a_age_order :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        request_q[writer].valid && request_q[other].valid |->
+        older_q[writer][other] != older_q[other][writer])
+      else $error("tst_tag_array: writers %0d and %0d are not ordered", writer, other);
+    end
   end
+
+  a_one_grant_per_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+    grant & {request_q[2].set[0], request_q[1].set[0], request_q[0].set[0]}
+  ) && $onehot0(
+    grant & ~{request_q[2].set[0], request_q[1].set[0], request_q[0].set[0]}
+  ))
+  else $error("tst_tag_array: two core-side writes granted in one bank");
 
   a_core_read_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     core_rd_valid_i && !core_rd_ready_o |=> core_rd_valid_i && $stable(
-      core_rd_addr_i
+    core_rd_addr_i
   ))
   else $error("tst_tag_array: core read dropped or changed while waiting");
 
@@ -543,11 +613,10 @@ module tst_tag_array #(
       end
     end
 
-    // Both copies agree on a set read in the same cycle, but for that cycle's core-side write
+    // Both copies take the same writes, so a set read in one cycle agrees
     a_copies_agree :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      core_read_q && snoop_read_q[ring] && (core_set_q == snoop_set_q[ring]) &&
-      !(accepted.valid && (accepted.set == core_set_q))
+      core_read_q && snoop_read_q[ring] && (core_set_q == snoop_set_q[ring])
       |-> core_rd_ways_o == snoop_rd_ways_o[ring])
     else $error("tst_tag_array: copies disagree on set %0d", core_set_q);
   end
@@ -562,10 +631,6 @@ module tst_tag_array #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(snoop_read[0] && snoop_read[1] && (snoop_rd_i[0].addr[0] == snoop_rd_i[1].addr[0])))
   else $error("tst_tag_array: two snoop reads in one bank");
-
-  a_one_update :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant))
-  else $error("tst_tag_array: more than one core-side write accepted");
 `endif
 
 endmodule

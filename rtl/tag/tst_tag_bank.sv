@@ -1,124 +1,156 @@
-// One bank of one tag copy, with a RAM column for every way and field. A masked
-// write then writes whole words only and never needs a read-modify-write.
+// One ring bank of both tag copies. Each copy keeps the tag, dirty and L1 bits
+// of a set in one masked register-file word and the token counts and prio bits
+// in another, so snoop writes and core-side writes of the line fields have
+// their own write ports. Both copies take the same writes, the core copy is
+// read by core lookups and the snoop copy by snoop lookups.
 module tst_tag_bank #(
   parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
-  parameter bit SnoopCopy = 1'b0,
   localparam int unsigned BankSetBits = tst_pkg::cfg_set_bits(CFG) - 1,
   localparam int unsigned WordBits = tst_pkg::cfg_tag_bits(CFG) + $bits(tst_pkg::line_state_t),
-  localparam int unsigned Fields = $bits(tst_pkg::tag_mask_t),
-  localparam int unsigned WritePorts = 2
+  localparam int unsigned SetWordBits = CFG.WAYS * WordBits
 ) (
-  input  logic                                                 clk_i,
-  input  logic                                                 rst_ni,
-  input  logic                                                 clear_i,
-  input  logic              [BankSetBits-1:0]                  clear_set_i,
-  input  logic                                                 rd_valid_i,
-  input  logic              [BankSetBits-1:0]                  rd_set_i,
-  output logic              [   CFG.WAYS-1:0][   WordBits-1:0] rd_word_o,
-  input  logic              [ WritePorts-1:0]                  wr_valid_i,
-  input  logic              [ WritePorts-1:0][BankSetBits-1:0] wr_set_i,
-  input  tst_pkg::way_idx_t [ WritePorts-1:0]                  wr_way_i,
-  input  logic              [ WritePorts-1:0][     Fields-1:0] wr_mask_i,
-  input  logic              [ WritePorts-1:0][   WordBits-1:0] wr_word_i
+  input  logic                   clk_i,
+  input  logic                   rst_ni,
+  input  logic                   clear_i,
+  input  logic [BankSetBits-1:0] clear_set_i,
+  input  logic                   core_rd_valid_i,
+  input  logic [BankSetBits-1:0] core_rd_set_i,
+  output logic [SetWordBits-1:0] core_rd_words_o,
+  input  logic                   snoop_rd_valid_i,
+  input  logic [BankSetBits-1:0] snoop_rd_set_i,
+  output logic [SetWordBits-1:0] snoop_rd_words_o,
+  input  logic                   line_wr_valid_i,
+  input  logic [BankSetBits-1:0] line_wr_set_i,
+  input  logic [SetWordBits-1:0] line_wr_mask_i,
+  input  logic [SetWordBits-1:0] line_wr_words_i,
+  input  logic                   token_wr_valid_i,
+  input  logic [BankSetBits-1:0] token_wr_set_i,
+  input  logic [SetWordBits-1:0] token_wr_mask_i,
+  input  logic [SetWordBits-1:0] token_wr_words_i
 );
 
   localparam int unsigned BankSets = CFG.SETS / 2;
   localparam int unsigned TagBits = tst_pkg::cfg_tag_bits(CFG);
-  localparam int unsigned FieldTokens = 4;
+  localparam int unsigned StateBits = $bits(tst_pkg::line_state_t);
+  localparam int unsigned TokenFieldBits = tst_pkg::TokenBits + 1;
+  localparam int unsigned LineFieldBits = WordBits - TokenFieldBits;
+  localparam int unsigned LineBits = CFG.WAYS * LineFieldBits;
+  localparam int unsigned TokenWordBits = CFG.WAYS * TokenFieldBits;
+  localparam int unsigned Copies = 2;
 
-  // Bits 0 to 3 hold the one-bit fields, then tokens, then the tag
-  function automatic int unsigned field_lsb(int unsigned field);
-    return (field <= FieldTokens) ? field : FieldTokens + tst_pkg::TokenBits;
+  typedef logic [LineBits-1:0] line_word_t;
+  typedef logic [TokenWordBits-1:0] token_word_t;
+  typedef logic [SetWordBits-1:0] set_word_t;
+
+  // A way's word is tag, tokens, prio, dirty, L1-present, L1-unique from the top
+  function automatic line_word_t line_part(set_word_t words);
+    line_word_t part;
+    for (int unsigned way = 0; way < CFG.WAYS; way++) begin
+      part[way*LineFieldBits+:LineFieldBits] = {
+        words[way*WordBits+StateBits+:TagBits], words[way*WordBits+:3]
+      };
+    end
+    return part;
   endfunction
 
-  function automatic int unsigned field_width(int unsigned field);
-    if (field < FieldTokens) begin
-      return 1;
+  function automatic token_word_t token_part(set_word_t words);
+    token_word_t part;
+    for (int unsigned way = 0; way < CFG.WAYS; way++) begin
+      part[way*TokenFieldBits+:TokenFieldBits] = words[way*WordBits+3+:TokenFieldBits];
     end
-    return (field == FieldTokens) ? tst_pkg::TokenBits : TagBits;
+    return part;
   endfunction
 
-  for (genvar way = 0; way < CFG.WAYS; way++) begin : g_way
-    for (genvar field = 0; field < Fields; field++) begin : g_field
-      localparam int unsigned Lsb = field_lsb(field);
-      localparam int unsigned Width = field_width(field);
-
-      logic [ WritePorts-1:0] hit;
-      logic                   we;
-      logic [BankSetBits-1:0] waddr;
-      logic [      Width-1:0] wdata;
-
-      // Column write select
-      always_comb begin
-        for (int unsigned port = 0; port < WritePorts; port++) begin
-          hit[port] = wr_valid_i[port] && (wr_way_i[port] == tst_pkg::way_idx_t'(way)) &&
-              wr_mask_i[port][field];
-        end
-        we = clear_i || (|hit);
-        waddr = clear_set_i;
-        wdata = '0;
-        if (!clear_i) begin
-          for (int port = WritePorts - 1; port >= 0; port--) begin
-            if (hit[port]) begin
-              waddr = wr_set_i[port];
-              wdata = wr_word_i[port][Lsb+:Width];
-            end
-          end
-        end
-      end
-
-      if (SnoopCopy) begin : g_regfile
-        tst_ram_1r1w #(
-          .DEPTH(BankSets),
-          .WIDTH(Width)
-        ) u_column (
-          .clk_i  (clk_i),
-          .re_i   (rd_valid_i),
-          .raddr_i(rd_set_i),
-          .rdata_o(rd_word_o[way][Lsb+:Width]),
-          .we_i   (we),
-          .waddr_i(waddr),
-          .wdata_i(wdata)
-        );
-      end else begin : g_sram
-        tst_ram_1p #(
-          .DEPTH(BankSets),
-          .WIDTH(Width)
-        ) u_column (
-          .clk_i  (clk_i),
-          .en_i   (rd_valid_i || we),
-          .we_i   (we),
-          .addr_i (we ? waddr : rd_set_i),
-          .wdata_i(wdata),
-          .rdata_o(rd_word_o[way][Lsb+:Width])
-        );
-      end
+  function automatic set_word_t join_parts(line_word_t line, token_word_t tokens);
+    set_word_t words;
+    for (int unsigned way = 0; way < CFG.WAYS; way++) begin
+      words[way*WordBits+StateBits+:TagBits] = line[way*LineFieldBits+3+:TagBits];
+      words[way*WordBits+3+:TokenFieldBits] = tokens[way*TokenFieldBits+:TokenFieldBits];
+      words[way*WordBits+:3] = line[way*LineFieldBits+:3];
     end
+    return words;
+  endfunction
+
+  // Write ports, the clear walk first
+  logic                          line_we;
+  logic        [BankSetBits-1:0] line_waddr;
+  line_word_t                    line_wmask;
+  line_word_t                    line_wdata;
+  logic                          token_we;
+  logic        [BankSetBits-1:0] token_waddr;
+  token_word_t                   token_wmask;
+  token_word_t                   token_wdata;
+
+  always_comb begin
+    line_we = clear_i || line_wr_valid_i;
+    line_waddr = clear_i ? clear_set_i : line_wr_set_i;
+    line_wmask = clear_i ? '1 : line_part(line_wr_mask_i);
+    line_wdata = clear_i ? '0 : line_part(line_wr_words_i);
+    token_we = clear_i || token_wr_valid_i;
+    token_waddr = clear_i ? clear_set_i : token_wr_set_i;
+    token_wmask = clear_i ? '1 : token_part(token_wr_mask_i);
+    token_wdata = clear_i ? '0 : token_part(token_wr_words_i);
   end
+
+  // Core copy, then snoop copy
+  logic        [Copies-1:0]                  read;
+  logic        [Copies-1:0][BankSetBits-1:0] read_set;
+  line_word_t  [Copies-1:0]                  line_rdata;
+  token_word_t [Copies-1:0]                  token_rdata;
+
+  assign read     = {snoop_rd_valid_i, core_rd_valid_i};
+  assign read_set = {snoop_rd_set_i, core_rd_set_i};
+
+  for (genvar copy = 0; copy < Copies; copy++) begin : g_copy
+    tst_ram_1r1w #(
+      .DEPTH(BankSets),
+      .WIDTH(LineBits)
+    ) u_line (
+      .clk_i  (clk_i),
+      .re_i   (read[copy]),
+      .raddr_i(read_set[copy]),
+      .rdata_o(line_rdata[copy]),
+      .we_i   (line_we),
+      .waddr_i(line_waddr),
+      .wdata_i(line_wdata),
+      .wmask_i(line_wmask)
+    );
+
+    tst_ram_1r1w #(
+      .DEPTH(BankSets),
+      .WIDTH(TokenWordBits)
+    ) u_tokens (
+      .clk_i  (clk_i),
+      .re_i   (read[copy]),
+      .raddr_i(read_set[copy]),
+      .rdata_o(token_rdata[copy]),
+      .we_i   (token_we),
+      .waddr_i(token_waddr),
+      .wdata_i(token_wdata),
+      .wmask_i(token_wmask)
+    );
+  end
+
+  assign core_rd_words_o  = join_parts(line_rdata[0], token_rdata[0]);
+  assign snoop_rd_words_o = join_parts(line_rdata[1], token_rdata[1]);
 
 `ifndef SYNTHESIS
-  a_ports_disjoint :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (&wr_valid_i) |-> (wr_way_i[0] != wr_way_i[1]) || ((wr_mask_i[0] & wr_mask_i[1]) == '0))
-  else $error("tst_tag_bank: both write ports hit one column");
-
   a_clear_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    clear_i |-> !rd_valid_i && (wr_valid_i == '0))
+    clear_i |-> !core_rd_valid_i && !snoop_rd_valid_i && !line_wr_valid_i && !token_wr_valid_i)
   else $error("tst_tag_bank: access during the clear walk");
 
-  if (!SnoopCopy) begin : g_one_port_check
-    a_one_port :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i |-> (wr_valid_i == '0))
-    else $error("tst_tag_bank: read and write in one cycle on the one-port copy");
-  end
+  a_line_write_masked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) line_wr_valid_i |-> token_part(
+    line_wr_mask_i
+  ) == '0)
+  else $error("tst_tag_bank: token fields on the line write port");
 
-  for (genvar port = 0; port < WritePorts; port++) begin : g_way_check
-    a_way_in_range :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wr_valid_i[port] |-> 32'(wr_way_i[port]) < CFG.WAYS)
-    else $error("tst_tag_bank: way %0d out of range", wr_way_i[port]);
-  end
+  a_token_write_masked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) token_wr_valid_i |-> line_part(
+    token_wr_mask_i
+  ) == '0)
+  else $error("tst_tag_bank: line fields on the token write port");
 `endif
 
 endmodule

@@ -77,8 +77,8 @@ module tag_array_bench #(
   );
 
   // Golden state. The writes of a cycle land after those of earlier cycles, and
-  // the accepted core-side write lands before that cycle's snoop writes. A snoop
-  // result shows the writes of earlier cycles only.
+  // the core-side writes accepted in a cycle land in writer order before that
+  // cycle's snoop writes. A snoop result shows the writes of earlier cycles only.
   tag_t                           gold_tag        [    Sets] [Ways];
   line_state_t                    gold_state      [    Sets] [Ways];
   logic             [   Ways-1:0] gold_mru        [    Sets];
@@ -110,6 +110,7 @@ module tag_array_bench #(
   int unsigned                    cycle;
   int unsigned                    waiting         [ Writers];
   int unsigned                    passed          [ Writers];
+  logic             [Writers-1:0] pending_bank;
   int unsigned                    checked_core;
   int unsigned                    checked_snoop;
   int unsigned                    same_cycle_hits;
@@ -249,12 +250,13 @@ module tag_array_bench #(
       waiting[writer] = 0;
       passed[writer]  = 0;
     end
+    pending_bank = '0;
   endfunction
 
   // Each cycle is checked and retired at the falling edge, with the inputs that
   // were set 2 ns after the rising edge
   function automatic void check_cycle();
-    int accepted;
+    logic [Writers-1:0] accepted;
     bit core_accept;
 
     cycle++;
@@ -287,19 +289,13 @@ module tag_array_bench #(
       end
     end
 
-    // This cycle's core-side write, at most one
-    accepted = -1;
+    // This cycle's core-side writes, each writer registered on its own
     for (int writer = 0; writer < Writers; writer++) begin
       if (upd_ready[writer] && !upd_valid[writer]) begin
         fail($sformatf("writer %0d ready without a request", writer));
       end
-      if (upd_valid[writer] && upd_ready[writer]) begin
-        if (accepted >= 0) begin
-          fail("two core-side writes accepted in one cycle");
-        end
-        accepted = writer;
-      end
     end
+    accepted = upd_valid & upd_ready;
 
     // Snoop results of the last cycle's reads
     for (int unsigned ring = 0; ring < Rings; ring++) begin
@@ -309,12 +305,14 @@ module tag_array_bench #(
         checked_snoop++;
         for (int unsigned way = 0; way < Ways; way++) begin
           tag_way_t wanted;
-          // The core-side write accepted in the result cycle is not merged
+          // Core-side writes accepted in the result cycle are not merged
           wanted = gold_way(set, way);
-          if ((accepted >= 0) && (set_of(
-                  upd[accepted].addr
-              ) == set) && (upd[accepted].way == way_idx_t'(way))) begin
-            same_cycle_hits++;
+          for (int unsigned writer = 0; writer < Writers; writer++) begin
+            if (accepted[writer] && (set_of(
+                    upd[writer].addr
+                ) == set) && (upd[writer].way == way_idx_t'(way))) begin
+              same_cycle_hits++;
+            end
           end
           if (snoop_ways[ring][way] !== wanted) begin
             fail($sformatf(
@@ -330,23 +328,17 @@ module tag_array_bench #(
       end
     end
 
-    // A core lookup is held up only by a snoop write to its bank in the last
-    // cycle or a core-side write to its bank in this one
+    // A core lookup is never held up once the walk is done
     core_accept = core_valid && core_ready;
     if (walk_done && core_valid && !core_ready) begin
-      bit blocked;
-      blocked = (accepted >= 0) && (upd[accepted].addr[0] == core_addr[0]);
-      for (int unsigned ring = 0; ring < Rings; ring++) begin
-        blocked |= snoop_wr_prev[ring].valid && (snoop_wr_prev[ring].addr[0] == core_addr[0]);
-      end
-      if (!blocked) begin
-        fail("core lookup refused with its bank free");
-      end
+      fail("core lookup refused after the walk");
     end
 
     // Retire this cycle's writes in order
-    if (accepted >= 0) begin
-      gold_update(upd[accepted]);
+    for (int unsigned writer = 0; writer < Writers; writer++) begin
+      if (accepted[writer]) begin
+        gold_update(upd[writer]);
+      end
     end
     // The inputs of a ring left out of the build are ignored
     for (int unsigned ring = 0; ring < Rings; ring++) begin
@@ -375,38 +367,41 @@ module tag_array_bench #(
     end
     snoop_wr_prev = snoop_wr;
 
-    // Handshake bookkeeping
+    // Handshake bookkeeping. A writer waits while its last write is still
+    // registered. Writes go in age order, so while it waits each other writer
+    // can put at most one write into the same bank, unless a snoop write in
+    // that bank held an older token write and let younger ones pass it.
     for (int writer = 0; writer < Writers; writer++) begin
-      upd_taken[writer] = writer == accepted;
-      if (writer == accepted) begin
+      upd_taken[writer] = accepted[writer];
+      if (accepted[writer]) begin
         waiting[writer] = 0;
         passed[writer]  = 0;
       end else if (upd_valid[writer]) begin
-        // Round robin: a waiting writer that could have gone in loses to at
-        // most the two others. It surely could when another write to its bank
-        // went in and its token fields do not meet last cycle's snoop write.
-        bit clash;
-        clash = 1'b0;
+        bit snooped;
+        snooped = 1'b0;
         for (int unsigned ring = 0; ring < Rings; ring++) begin
-          clash |= snoop_wr_prev[ring].valid && (upd[writer].mask.tokens || upd[writer].mask.prio) &&
-              (snoop_wr_prev[ring].addr[0] == upd[writer].addr[0]) &&
-              (snoop_wr_prev[ring].way == upd[writer].way);
+          snooped |= snoop_wr_prev[ring].valid && ring_on(ring) &&
+              (snoop_wr_prev[ring].addr[0] == pending_bank[writer]);
         end
-        if (accepted >= 0) begin
-          if ((upd[accepted].addr[0] == upd[writer].addr[0]) && !clash) begin
+        for (int other = 0; other < Writers; other++) begin
+          if ((other != writer) && accepted[other] &&
+              (upd[other].addr[0] == pending_bank[writer])) begin
             passed[writer]++;
-            if (passed[writer] > Writers - 1) begin
-              fail($sformatf("writer %0d passed over %0d times in a row", writer, passed[writer]));
-            end
-          end else begin
-            passed[writer] = 0;
           end
+        end
+        if (snooped) begin
+          passed[writer] = 0;
+        end else if (passed[writer] > Writers - 1) begin
+          fail($sformatf("writer %0d passed over %0d times in a row", writer, passed[writer]));
         end
         waiting[writer]++;
         if (waiting[writer] > StarveCycles) begin
           fail($sformatf("writer %0d waited %0d cycles", writer, waiting[writer]));
           waiting[writer] = 0;
         end
+      end
+      if (accepted[writer]) begin
+        pending_bank[writer] = upd[writer].addr[0];
       end
     end
   endfunction
@@ -568,9 +563,10 @@ module tag_array_bench #(
       mru_valid = 1'b0;
       finish_cycle();
     end
-    if ((dut.g_bank[0].u_to_snoop.entry_valid_o != '0) ||
-        (dut.g_bank[1].u_to_snoop.entry_valid_o != '0)) begin
-      fail("core-to-snoop queues not empty after draining");
+    for (int unsigned writer = 0; writer < Writers; writer++) begin
+      if (dut.request_q[writer].valid) begin
+        fail($sformatf("writer %0d request still registered after draining", writer));
+      end
     end
     for (int unsigned set = 0; set < Sets; set++) begin
       int unsigned ring;
@@ -690,16 +686,18 @@ module tag_array_bench #(
     finish_cycle();
   endtask
 
-  // Snoop writes to one way hold a queued token write at the head, so the
-  // core-to-snoop queue of bank 0 fills and core-side writes must wait
-  task automatic queue_storm();
+  // Snoop writes to bank 0 every cycle hold a registered token write off the
+  // token port, while younger writes of other lines pass it
+  task automatic token_storm();
     line_addr_t  held;
     line_addr_t  other;
-    int unsigned full_cycles;
+    int unsigned held_cycles;
+    int unsigned passes;
     held = pick_addr(0);
     other = pick_addr(0);
     other[1] = !held[1];
-    full_cycles = 0;
+    held_cycles = 0;
+    passes = 0;
 
     start_cycle();
     snoop_rd = '0;
@@ -727,12 +725,14 @@ module tag_array_bench #(
           upd_valid[writer] = 1'b1;
           upd[writer] = random_update();
           upd[writer].addr = pick_addr(0);
+          upd[writer].way = 3'(1 + $urandom_range(Ways - 2));
           upd[writer].mask.tokens = 1'b0;
           upd[writer].mask.prio = 1'b0;
         end
       end
       finish_cycle();
-      full_cycles += dut.g_bank[0].u_to_snoop.full_o;
+      held_cycles += (cycles > 1) && upd_valid[0] && !upd_taken[0];
+      passes += (cycles > 1) && upd_taken[1];
     end
     start_cycle();
     snoop_wr = '0;
@@ -743,10 +743,13 @@ module tag_array_bench #(
       finish_cycle();
     end
     if (upd_valid != '0) begin
-      fail("core-side writes still waiting after the queue drained");
+      fail("core-side writes still waiting after the storm");
     end
-    if (full_cycles == 0) begin
-      fail("the storm never filled the queue");
+    if (held_cycles < 30) begin
+      fail($sformatf("the storm held the token write for only %0d cycles", held_cycles));
+    end
+    if (passes < 2) begin
+      fail($sformatf("younger writes passed the held token write only %0d times", passes));
     end
   endtask
 
@@ -818,7 +821,7 @@ module tag_array_bench #(
       end
       "directed": begin
         directed();
-        queue_storm();
+        token_storm();
         pct_snoop_wr = 0;
         run_random(200);
       end
