@@ -161,6 +161,10 @@ module tst_core_hit_pipe #(
     return found;
   endfunction
 
+  function automatic logic line_held(busy_line_t [1:0] lines, line_addr_t addr);
+    return (lines[0].valid && lines[0].addr == addr) || (lines[1].valid && lines[1].addr == addr);
+  endfunction
+
   function automatic logic line_in_probe(busy_line_t [PROBE_ENTRIES-1:0] lines, line_addr_t addr);
     logic found;
     found = 1'b0;
@@ -431,40 +435,11 @@ module tst_core_hit_pipe #(
     end
   end
 
-  // Tag port state
-  typedef enum logic [2:0] {
-    PORT_NONE = 3'd0,
-    PORT_ORPHAN = 3'd1,
-    PORT_RESTORE = 3'd2,
-    PORT_HIT = 3'd3,
-    PORT_AUX = 3'd4
-  } port_select_e;
-
-  typedef struct packed {
-    logic valid;
-    tag_update_t update;
-    tag_update_t restore;
-  } orphan_t;
-
-  typedef struct packed {
-    logic valid;
-    tag_update_t update;
-  } restore_t;
-
-  port_select_e port_select;
-  orphan_t orphan_q;
-  restore_t restore_q;
-  logic aux_locked_q;
+  // Tag write port, and the hit writes it still holds
+  logic hit_shown;
   logic port_free;
   logic port_taken;
-
-  // Only the address of the held tag write is compared
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic line_in_port(orphan_t orphan, restore_t restore, line_addr_t addr);
-    return (orphan.valid && orphan.update.addr == addr) ||
-        (restore.valid && restore.update.addr == addr);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+  busy_line_t [1:0] held_lines;
 
   // Stage 3: hazards seen in the commit cycle
   line_addr_t s3_addr;
@@ -521,10 +496,10 @@ module tst_core_hit_pipe #(
       wb_lines_i, s3_addr
   ) || line_in_probe(
       probe_lines_i, s3_addr
-  ) || line_in_port(
-      orphan_q, restore_q, s3_addr
-  ) || (s3_way_check && line_in_port(
-      orphan_q, restore_q, s3_q.victim.addr
+  ) || line_held(
+      held_lines, s3_addr
+  ) || (s3_way_check && line_held(
+      held_lines, s3_q.victim.addr
   )) || (s3_way_check && (line_in_wb(
       wb_lines_i, s3_q.victim.addr
   ) || line_in_probe(
@@ -561,7 +536,7 @@ module tst_core_hit_pipe #(
   assign victim_valid_o = go && (s3_q.action == ACT_MISS) && s3_victim && alloc_ready_i;
   assign merge_valid_o = go && (s3_q.action == ACT_MERGE);
 
-  assign commit = (port_select == PORT_HIT && tag_upd_ready_i && hit_update) ||
+  assign commit = (hit_shown && tag_upd_ready_i && hit_update) ||
       (alloc_valid_o && alloc_ready_i) || (merge_valid_o && merge_ready_i);
   assign squash = s3_q.valid && !commit;
 
@@ -586,11 +561,7 @@ module tst_core_hit_pipe #(
     merge_o.core_kind = s3_q.req.kind;
   end
 
-  // Tag write port. A write that was shown and not taken stays shown. The hit
-  // write does not wait for the data grant, which keeps the grant out of the
-  // tag array's ready path. If it lands without its grant, or lands later as
-  // an orphan after the hit replayed, the old L1 bits are written back,
-  // because the L1 gets nothing from that decision.
+  // Hit L1-bit write, and the old bits for when the L1 gets nothing
   tag_update_t hit_upd;
   tag_update_t restore_upd;
 
@@ -607,60 +578,30 @@ module tst_core_hit_pipe #(
     restore_upd.state = s3_q.state;
   end
 
-  always_comb begin
-    port_select = PORT_NONE;
-    if (orphan_q.valid) begin
-      port_select = PORT_ORPHAN;
-    end else if (aux_locked_q) begin
-      port_select = PORT_AUX;
-    end else if (restore_q.valid) begin
-      port_select = PORT_RESTORE;
-    end else if (hit_go) begin
-      port_select = PORT_HIT;
-    end else if (aux_upd_valid_i) begin
-      port_select = PORT_AUX;
-    end
-  end
+  // The hit write does not wait for the data grant, which keeps the grant out
+  // of the tag array's ready path
+  tst_core_tag_port #(
+    .tag_update_t(tag_update_t),
+    .busy_line_t (busy_line_t)
+  ) u_tag_port (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .hit_valid_i    (hit_go),
+    .hit_granted_i  (hit_update),
+    .hit_upd_i      (hit_upd),
+    .restore_upd_i  (restore_upd),
+    .hit_shown_o    (hit_shown),
+    .port_free_o    (port_free),
+    .held_lines_o   (held_lines),
+    .aux_upd_valid_i(aux_upd_valid_i),
+    .aux_upd_i      (aux_upd_i),
+    .aux_upd_ready_o(aux_upd_ready_o),
+    .tag_upd_valid_o(tag_upd_valid_o),
+    .tag_upd_o      (tag_upd_o),
+    .tag_upd_ready_i(tag_upd_ready_i)
+  );
 
-  always_comb begin
-    unique case (port_select)
-      PORT_ORPHAN: tag_upd_o = orphan_q.update;
-      PORT_RESTORE: tag_upd_o = restore_q.update;
-      PORT_HIT: tag_upd_o = hit_upd;
-      default: tag_upd_o = aux_upd_i;
-    endcase
-  end
-
-  assign tag_upd_valid_o = (port_select == PORT_AUX) ? aux_upd_valid_i : (port_select != PORT_NONE);
-  assign aux_upd_ready_o = (port_select == PORT_AUX) && tag_upd_ready_i;
   assign port_taken = tag_upd_valid_o && tag_upd_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      orphan_q <= '0;
-      restore_q <= '0;
-      aux_locked_q <= 1'b0;
-    end else begin
-      aux_locked_q <= (port_select == PORT_AUX) && aux_upd_valid_i && !tag_upd_ready_i;
-      if (port_select == PORT_HIT && !tag_upd_ready_i) begin
-        orphan_q.valid   <= 1'b1;
-        orphan_q.update  <= hit_upd;
-        orphan_q.restore <= restore_upd;
-      end else if (port_select == PORT_HIT && !hit_update) begin
-        restore_q.valid  <= 1'b1;
-        restore_q.update <= restore_upd;
-      end else if (port_select == PORT_ORPHAN && tag_upd_ready_i) begin
-        orphan_q.valid   <= 1'b0;
-        restore_q.valid  <= 1'b1;
-        restore_q.update <= orphan_q.restore;
-      end
-      if (port_select == PORT_RESTORE && tag_upd_ready_i) begin
-        restore_q.valid <= 1'b0;
-      end
-    end
-  end
-
-  assign port_free   = !orphan_q.valid && !aux_locked_q && !restore_q.valid;
 
   assign mru_valid_o = commit && (s3_q.action != ACT_MERGE);
   assign mru_addr_o  = s3_addr;
@@ -720,21 +661,12 @@ module tst_core_hit_pipe #(
       {hit_go, alloc_valid_o, merge_valid_o}
   ))
   else $error("two commit kinds at once");
-  a_tag_write_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (tag_upd_valid_o && !tag_upd_ready_i) |=> (tag_upd_valid_o && $stable(
-      tag_upd_o
-  )))
-  else $error("tag write changed before it was taken");
   a_tag_read_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (tag_rd_valid_o && !tag_rd_ready_i) |=> (tag_rd_valid_o && $stable(
       tag_rd_addr_o
   )))
   else $error("tag read changed before it was taken");
-  a_one_orphan :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(orphan_q.valid && restore_q.valid))
-  else $error("orphan hit write and restore write at once");
   a_victim_with_alloc :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (victim_valid_o && victim_ready_i) |-> (alloc_valid_o && alloc_ready_i))
@@ -762,7 +694,7 @@ module tst_core_hit_pipe #(
   else $error("line present in two ways");
   a_hit_write_shown :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (data_rd_valid_o && data_rd_gnt_i) |-> (port_select == PORT_HIT))
+      (data_rd_valid_o && data_rd_gnt_i) |-> hit_shown)
   else $error("granted hit read without its L1-bit write shown");
 `endif
 
