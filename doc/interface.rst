@@ -168,8 +168,12 @@ one response are never interleaved with another response's.
 
 An L2 hit with the needed permission (at least one token for a read, all 16
 for a write) answers with its first beat on ``core_rsp`` 8 cycles after the
-request was accepted, when ``core_rsp_ready_i`` is high and no bank conflict
-or snoop update is in the way. Misses, and hits without enough tokens, are
+request was accepted, unless a snoop data read holds the line's data bank in
+the cycle the hit reads it. Snoop lookups and snoop updates of other lines
+never delay a hit. The figure assumes that ``core_rsp_ready_i`` is high, that
+every earlier request of the L1 has been decided (requests are decided in
+acceptance order) and that no fill or eviction of this agent is being written
+to the same tag bank at that time. Misses, and hits without enough tokens, are
 answered when the miss completes on the ring. Up to ``MSHRS`` lines can miss
 at once; further requests for a line that already has a miss outstanding
 merge into it (up to ``MERGES`` per line) and are answered in acceptance

@@ -204,14 +204,55 @@ Channels
 Tag copies
 ----------
 
-A core-side write names the fields it changes in ``tag_mask_t``. The tag array
-makes both copies converge: a core read returns the core copy merged with
-snoop writes still queued towards it, and a snoop read returns the snoop copy
-merged with core-side writes still queued towards it. Snoop writes change only
-tokens and prio. Core-side writes change the tag, the dirty bit and the L1
-bits, and change tokens and prio only when installing or evicting a line that
-the snoop engine cannot touch at that time (an outstanding MSHR's line, or a
-way being handed to the evict unit in a cycle with no busy match).
+Both tag copies are split into the two ring banks (set bit 0) and kept in
+1R1W register files with a per-bit write mask (``fakeregfile_128x64`` at full
+size, flops in the small build). In each copy the tag, dirty and L1 bits of
+all ways of a set share one word (the line word) and the token counts and prio
+bits share another (the token word). Both copies take exactly the same writes,
+so they differ only in who reads them: core lookups read the core copy, snoop
+lookups the snoop copy, and no lookup ever waits for a write. Only the
+pseudo-LRU bits are kept in flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - write port
+     - writer
+     - when
+   * - line word
+     - core-side write (tag, dirty, L1 bits)
+     - from the cycle after it was accepted, oldest first
+   * - token word
+     - snoop write
+     - in the cycle after the snoop engine presents it, always
+   * - token word
+     - core-side write that changes tokens or prio
+     - with its line fields, in a cycle with no snoop write in its bank
+
+A core-side write names the fields it changes in ``tag_mask_t``. Snoop writes
+change only tokens and prio. Core-side writes change the tag, the dirty bit and
+the L1 bits, and change tokens and prio only when installing or evicting a
+line that the snoop engine cannot touch at that time (an outstanding MSHR's
+line, or a way being handed to the evict unit in a cycle with no busy match).
+
+Each core-side writer (core port, MSHR file, evict unit) has a request
+register in the tag array. A write is taken into it whenever it is empty or
+being written, and the choice of the write of each bank is then made from
+these registers alone. The oldest registered request of a bank goes first,
+and requests taken in the same cycle count as older in writer order. A request
+that waits for the token port holds back younger requests of the same set and
+way only. The registered snoop write is newer than every registered core-side
+request, so it clears their token and prio fields for its way, which keeps a
+stale core-side count from landing after it.
+
+A read result is the RAM word with the writes it did not see laid over it,
+oldest first: the writes that landed in the cycle of the read, the registered
+core-side requests, then the registered snoop write. All of these are flops,
+so the merge adds one and-or level after the RAM. The copies therefore always
+return the same ways for the same set in the same cycle, which an assertion
+checks. The update queues between the copies are thus the request
+registers and the registered snoop write, and every lookup compares against
+both.
 
 Priority of a snoop lookup
 --------------------------
@@ -226,17 +267,15 @@ MSHR's copy of its own line's tokens stays exact until its request leaves.
 Timing contracts between units
 ------------------------------
 
-The tag array returns a core read in the cycle after it was accepted, merged
-with the snoop writes presented in the cycle of the read. A core-side write
-accepted in cycle c is seen by core reads accepted from c + 1 and by snoop
-reads whose results appear from c + 2. A snoop read result never merges the
-core-side write accepted in the same cycle: every writer holds a line while it
-is in snoop stage 0 or 1, so that write cannot name the line looked up, and the
-merge would close a combinational loop from the snoop decision through the
-outbound queue's ready and the MSHR file's tag write back to the read result.
-Within one cycle a core-side write is older than that cycle's snoop writes, and
-a later snoop write to a way clears the tokens and prio of core-side writes
-still queued for it.
+The tag array takes a core read in every cycle after the reset walk and
+returns it in the next cycle. A read accepted in cycle c, core or snoop, sees
+every core-side write accepted up to cycle c and every snoop write presented
+up to cycle c. Within one cycle the core-side writes are older than the snoop
+writes and are ordered core port, MSHR file, evict unit. A read result never
+merges a core-side write accepted in the result cycle: every writer holds a
+line while it is in snoop stage 0 or 1, so that write cannot name the line
+looked up. Ready on a core-side write port is only high together with valid,
+because the MSHR file turns it into its outbound push valid.
 
 The MSHR file offers its tag write together with its outbound push so that
 both are accepted in the same cycle, and may withdraw the pair when one side is
