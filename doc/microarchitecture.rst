@@ -255,9 +255,8 @@ oldest first: the writes that landed in the cycle of the read, the registered
 core-side requests, then the registered snoop write. All of these are flops,
 so the merge adds one and-or level after the RAM. The copies therefore always
 return the same ways for the same set in the same cycle, which an assertion
-checks. The update queues between the copies are thus the request
-registers and the registered snoop write, and every lookup compares against
-both.
+checks. The update queues between the copies are thus the request registers
+and the registered snoop write, and every lookup compares against both.
 
 Priority of a snoop lookup
 --------------------------
