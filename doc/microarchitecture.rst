@@ -283,12 +283,14 @@ up to cycle c. Within one cycle the core-side writes are older than the snoop
 writes and are ordered core port, MSHR file, evict unit. A read result never
 merges a core-side write accepted in the result cycle: every writer holds a
 line while it is in snoop stage 0 or 1, so that write cannot name the line
-looked up. Ready on a core-side write port is only high together with valid,
-because the MSHR file turns it into its outbound push valid.
+looked up.
 
-The MSHR file offers its tag write together with its outbound push so that
-both are accepted in the same cycle, and may withdraw the pair when one side is
-not ready. Every other valid/ready channel holds its payload until accepted.
+Every valid/ready channel holds its valid and payload until accepted. The MSHR
+file raises its outbound push and its tag write only in a cycle where they are
+taken, both in the same cycle for a hand-on. Holding them would not work,
+because a request for the line that passed while they waited would be recorded
+in the MSHR and change what they carry. The outbound queue and the tag array
+(for each core-side writer) therefore compute their ready without the valid.
 
 The data array answers snoop reads, core reads and line loads two cycles after
 the request or grant, and signals a victim capture done two cycles after its

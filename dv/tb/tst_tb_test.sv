@@ -922,60 +922,6 @@ module tst_tb_test #(
     if (!built) env::fail("p return overtaken: no victim with all 16 tokens went home");
   endtask
 
-  // A store that recorded a reader hands on while the data slots are full.
-  // The case is built when both late reads passed stop 0 before its
-  // reads-only hand-on left; then every reader copies and stop 0 answers once.
-  task automatic test_proto_delayed_hand_on();
-    bit built = 1'b0;
-    need_agents(4);
-    for (int unsigned offset = 0; offset < 6; offset++) begin
-      line_addr_t addr = proto_line(1, 40 + offset);
-      int unsigned store_ticket;
-      longint unsigned hand_on = 0;
-      longint unsigned reads_passed = 0;
-      int sends_after = 0;
-      filler_start(1'b1);
-      events.delete();
-      store_ticket = env::issue(agent_at(0), OP_STORE, addr);
-      cycles(4 + offset);
-      void'(env::issue(agent_at(4), OP_LOAD, addr));
-      wait_ticket(store_ticket);
-      void'(env::issue(agent_at(1), OP_LOAD, addr));
-      void'(env::issue(agent_at(3), OP_LOAD, addr));
-      wait_all();
-      filler_on = 1'b0;
-      quiesce();
-      foreach (events[index]) begin
-        if (events[index].addr != addr) continue;
-        if (events[index].kind == EV_REQ && events[index].stop != 0) begin
-          longint unsigned passes = events[index].cycle + 64'(hops(0, events[index].stop, 0));
-          if (events[index].stop != 4 && passes > reads_passed) reads_passed = passes;
-        end
-        if (events[index].kind == EV_DATA && events[index].stop == 0) begin
-          if (hand_on == 0 && !events[index].prio && events[index].tokens > 1) begin
-            hand_on = events[index].cycle;
-          end
-          sends_after++;
-        end
-      end
-      if (hand_on != 0 && reads_passed != 0 && reads_passed < hand_on) begin
-        built = 1'b1;
-        for (int unsigned stop = 1; stop < Stops; stop++) begin
-          if (stop_kind(stop) == STOP_AGENT && env::mon_hold(stop, addr) == 0) begin
-            env::fail($sformatf("delayed hand-on: reader at stop %0d holds no token", stop));
-            env::dump_events(addr);
-          end
-        end
-        if (sends_after != 1) begin
-          env::fail($sformatf(
-                    "delayed hand-on: stop 0 sent %0d data messages, expected one", sends_after));
-          env::dump_events(addr);
-        end
-      end
-    end
-    if (!built) env::fail("delayed hand-on: no offset held the hand-on until both reads passed");
-  endtask
-
   // The P holder with two tokens evicts while two readers ask
   task automatic test_proto_few_token_reader();
     need_agents(4);
@@ -1421,6 +1367,801 @@ module tst_tb_test #(
                   )
                   ));
       end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Held slots, victim races, L1-present reuse, probe and hit measurements
+  // ---------------------------------------------------------------------------
+  localparam longint unsigned EventLimit = 2000;
+
+  // First request of a kind for a line sent by a stop at or after a cycle, or 0
+  function automatic longint unsigned request_sent(int unsigned stop, line_addr_t addr,
+                                                   ring_req_kind_e kind, longint unsigned after);
+    foreach (events[index]) begin
+      if (events[index].kind == EV_REQ && events[index].stop == stop &&
+          events[index].addr == addr && events[index].req_kind == kind &&
+          events[index].cycle >= after) begin
+        return events[index].cycle;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Cycle in which a request sent in the given cycle sits at a stop's input
+  function automatic longint unsigned request_at(longint unsigned sent, line_addr_t addr,
+                                                 int unsigned source, int unsigned stop);
+    return sent + 64'(hops(ring_of(addr), source, stop)) - 1;
+  endfunction
+
+  // Token and data messages a stop sent for a line at or after a cycle; the first is returned.
+  // Token messages to a memory stop are returns passed on from the return buffer and left out.
+  function automatic int sends_since(int unsigned stop, line_addr_t addr, longint unsigned after,
+                                     output event_t first);
+    int count = 0;
+    foreach (events[index]) begin
+      if (events[index].kind inside {EV_TOK, EV_DATA} && events[index].stop == stop &&
+          events[index].addr == addr && events[index].cycle >= after &&
+          !(events[index].kind == EV_TOK && stop_kind(events[index].dest) == STOP_MEM)) begin
+        if (count == 0) first = events[index];
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic void predict_none(line_addr_t addr);
+    for (int unsigned stop = 0; stop < Stops; stop++) env::pred_set(stop, addr, 0, 1'b0);
+  endfunction
+
+  function automatic string mean_text(int unsigned sum, int unsigned count);
+    if (count == 0) return "-";
+    return $sformatf("%0d.%02d", sum / count, sum * 100 / count % 100);
+  endfunction
+
+  // Like wait_all, with the line's ring log when an operation hangs
+  task automatic wait_all_for(line_addr_t addr);
+    longint unsigned start = now;
+    while (open_tickets != 0) begin
+      @(posedge clk_i);
+      if (now - start > DrainLimit) begin
+        env::fail($sformatf("%0d operations still open after %0d cycles, line %h:", open_tickets,
+                            DrainLimit, addr));
+        env::dump_events(addr);
+        $fatal(1, "TEST FAILED: operations hang");
+      end
+    end
+  endtask
+
+  task automatic hold_release();
+    hold_stop = -1;
+    filler_on = 1'b0;
+    filler_load_percent = 0;
+  endtask
+
+  // A reads-only hand-on held at its sender while two reads pass it
+  //
+  // Stop 0 reads a line from memory with stop 3's read recorded, so it hands
+  // on data and 14 tokens to stop 3 and keeps P and one token. Memory stop 5,
+  // upstream of stop 0, fills every data slot into stop 0, reserved or not,
+  // so the hand-on waits in stop 0's queue while reads from stop 1 (short of
+  // stop 3) and stop 4 (beyond it) pass. The request table makes stop 4 the
+  // hand-on's dest and fdest, stops 1 and 3 copy from it and stop 4 takes
+  // the rest.
+  task automatic test_proto_delayed_hand_on();
+    int unsigned sender = 0;
+    int unsigned recorded = 3;
+    int unsigned near = 1;
+    int unsigned far = 4;
+    line_addr_t addr = proto_line(1, 40);
+    int unsigned mem = home_stop(addr);
+    int unsigned ticket;
+    longint unsigned start;
+    longint unsigned granted;
+    longint unsigned probed = 0;
+    longint unsigned near_at = 0;
+    longint unsigned far_at = 0;
+    longint unsigned sent;
+    event_t hand_on;
+    int sends;
+    need_agents(4);
+    if ((sender + Stops - 1) % Stops != mem || ring_of(addr) != 0) begin
+      env::fail("delayed hand-on: the home memory stop must feed stop 0 on ring 0");
+      return;
+    end
+
+    // The line carries a store and is back at memory
+    own_line(far, addr, 1'b0);
+    fill_set(far, addr);
+    quiesce();
+    if (env::mon_hold(mem, addr) != TokensPerLine) begin
+      env::fail("delayed hand-on: the stored line did not go back to memory");
+      env::dump_events(addr);
+      return;
+    end
+
+    filler_start(1'b1);
+    hold_stop = int'(mem);
+    start = now;
+    ticket = env::issue(agent_at(sender), OP_LOAD, addr);
+    cycles(4);
+    void'(env::issue(agent_at(recorded), OP_LOAD, addr));
+    wait_ticket(ticket);
+    granted = now;
+
+    // Long after the grant the hand-on is decided and can only be queued
+    cycles(32);
+    foreach (probe_answers[index]) begin
+      if (probe_answers[index].stop == sender && probe_answers[index].addr == addr &&
+          probe_answers[index].cycle >= start) begin
+        probed = probe_answers[index].cycle;
+      end
+    end
+    if (env::count_sends(sender, addr) != 0) begin
+      env::fail("delayed hand-on: stop 0 sent its hand-on while its slots were held");
+      env::dump_events(addr);
+    end
+    void'(env::issue(agent_at(near), OP_LOAD, addr));
+    void'(env::issue(agent_at(far), OP_LOAD, addr));
+    while ((near_at == 0 || far_at == 0 || now <= near_at + 4 || now <= far_at + 4) &&
+           now - granted < EventLimit) begin
+      @(posedge clk_i);
+      sent = request_sent(near, addr, REQ_GETS, granted);
+      if (sent != 0) near_at = request_at(sent, addr, near, sender);
+      sent = request_sent(far, addr, REQ_GETS, granted);
+      if (sent != 0) far_at = request_at(sent, addr, far, sender);
+    end
+    hold_release();
+    wait_all();
+    quiesce();
+
+    // The case: one data message from stop 0, after both reads passed it
+    sends = sends_since(sender, addr, start, hand_on);
+    $display(
+        "delayed hand-on: grant in %0d, probe answer in %0d, reads at stop 0 in %0d and %0d, %0d message(s) from stop 0, first in %0d",
+        granted, probed, near_at, far_at, sends, sends != 0 ? hand_on.cycle : 0);
+    if (near_at == 0 || far_at == 0) begin
+      env::fail("delayed hand-on: a read did not reach the ring");
+    end else if (sends != 1) begin
+      env::fail($sformatf("delayed hand-on: stop 0 sent %0d messages, expected one hand-on",
+                          sends));
+    end else if (hand_on.cycle <= near_at || hand_on.cycle <= far_at) begin
+      env::fail($sformatf(
+                "delayed hand-on: the hand-on left in cycle %0d, before both reads had passed",
+                hand_on.cycle));
+    end else if (hand_on.kind != EV_DATA || hand_on.prio || hand_on.tokens != 14 ||
+                 hand_on.dest != far || hand_on.fdest != far) begin
+      env::fail($sformatf(
+                "delayed hand-on: %s, expected data and 14 tokens without P, dest and fdest %0d",
+                env::describe_event(hand_on), far));
+    end else begin
+      env::count_cover("queued hand-on extended");
+    end
+    if (sends != 0 && results[ticket].grant == GRANT_UNIQUE &&
+        (probed == 0 || probed >= hand_on.cycle)) begin
+      env::fail(
+          "delayed hand-on: stop 0's L1 was granted unique and not probed before the hand-on");
+    end
+
+    // Request table and take rule 3: stops 1 and 3 copy, stop 4 takes the rest
+    predict_none(addr);
+    env::pred_set(sender, addr, 2, 1'b1);
+    env::pred_set(near, addr, 1, 1'b0);
+    env::pred_set(recorded, addr, 1, 1'b0);
+    env::pred_set(far, addr, 12, 1'b0);
+    env::check_pred(addr, "delayed hand-on");
+    if (errors != 0) env::dump_events(addr);
+  endtask
+
+  // More queued answers with P at one stop than 16
+  //
+  // Stop 0 holds 24 lines whole. With its data slots held full, stops 1 and 3
+  // store to 12 lines each, so stop 0 queues 24 answers with P, and stop 4
+  // reads all 24, which extends the queued answers its 16 MSHRs reach.
+  task automatic test_open_overflow();
+    int unsigned holder = 0;
+    int unsigned reader = 4;
+    int unsigned lines = 24;
+    int unsigned mem = (holder + Stops - 1) % Stops;
+    line_addr_t addr[24];
+    int unsigned storer[24];
+    longint unsigned getm_at[24];
+    longint unsigned gets_at[24];
+    int unsigned store_ticket[24];
+    int unsigned load_ticket[24];
+    longint unsigned start;
+    longint unsigned released;
+    int queued = 0;
+    int reads_passed = 0;
+    int extended = 0;
+    int extended_late = 0;
+    result_t result;
+    need_agents(4);
+    if (stop_kind(mem) != STOP_MEM) begin
+      env::fail("open overflow: a memory stop must feed stop 0");
+      return;
+    end
+    for (int unsigned index = 0; index < lines; index++) begin
+      addr[index] = env::line_at(0, index % 2, 5000 + index / 2);
+      storer[index] = index < lines / 2 ? 1 : 3;
+      run(agent_at(holder), OP_STORE, addr[index], result);
+      run(agent_at(holder), OP_EVICT, addr[index], result);
+    end
+    quiesce();
+    for (int unsigned index = 0; index < lines; index++) begin
+      if (env::mon_hold(holder, addr[index]) != TokensPerLine) begin
+        env::fail($sformatf("open overflow: stop 0 does not hold line %h whole", addr[index]));
+        return;
+      end
+    end
+
+    // Burst with stop 0's data slots held
+    filler_start(1'b1);
+    hold_stop = int'(mem);
+    start = now;
+    for (int unsigned index = 0; index < lines; index++) begin
+      store_ticket[index] = env::issue(agent_at(storer[index]), OP_STORE, addr[index]);
+    end
+    cycles(8);
+    for (int index = lines - 1; index >= 0; index--) begin
+      load_ticket[index] = env::issue(agent_at(reader), OP_LOAD, addr[index]);
+    end
+    while (now - start < EventLimit) begin
+      int getms = 0;
+      int reads = 0;
+      for (int unsigned index = 0; index < lines; index++) begin
+        longint unsigned sent = request_sent(storer[index], addr[index], REQ_GETM, start);
+        getm_at[index] = sent != 0 ? request_at(sent, addr[index], storer[index], holder) : 0;
+        sent = request_sent(reader, addr[index], REQ_GETS, start);
+        gets_at[index] = sent != 0 ? request_at(sent, addr[index], reader, holder) : 0;
+        if (getm_at[index] != 0 && getm_at[index] + 4 < now) getms++;
+        if (gets_at[index] != 0 && gets_at[index] + 4 < now) reads++;
+      end
+      if (getms == lines && reads >= 16) break;
+      @(posedge clk_i);
+    end
+
+    // Answers decided and not yet sent
+    for (int unsigned index = 0; index < lines; index++) begin
+      event_t first;
+      if (getm_at[index] != 0 && getm_at[index] + 4 < now &&
+          sends_since(holder, addr[index], start, first) == 0) begin
+        queued++;
+      end
+    end
+    released = now;
+    $display(
+        "open overflow: %0d answers with P queued at stop 0 when its slots are released in cycle %0d",
+        queued, released);
+    hold_release();
+    while (open_tickets != 0) begin
+      @(posedge clk_i);
+      if (now - released > DrainLimit) begin
+        env::fail($sformatf("open overflow: %0d operations still open after %0d cycles",
+                            open_tickets, DrainLimit));
+        for (int unsigned index = 0; index < lines; index++) begin
+          if (!results[store_ticket[index]].done || !results[load_ticket[index]].done) begin
+            $display("line %h, store %s, load %s:", addr[index],
+                     results[store_ticket[index]].done ? "done" : "open",
+                     results[load_ticket[index]].done ? "done" : "open");
+            env::dump_events(addr[index]);
+          end
+        end
+        $fatal(1, "TEST FAILED: operations hang");
+      end
+    end
+    quiesce();
+
+    // Every read that passed a queued answer extended it and drew no answer of its own
+    for (int unsigned index = 0; index < lines; index++) begin
+      event_t answer;
+      int sends = sends_since(holder, addr[index], start, answer);
+      int rank = 0;
+      for (int unsigned other = 0; other < lines; other++) begin
+        if (getm_at[other] < getm_at[index]) rank++;
+      end
+      if (sends != 1 || answer.kind != EV_DATA || !answer.prio ||
+          answer.dest != storer[index]) begin
+        env::fail($sformatf(
+                  "open overflow: line %h: %0d messages from stop 0, expected one with P to stop %0d",
+                  addr[index], sends, storer[index]));
+        env::dump_events(addr[index]);
+        continue;
+      end
+      if (gets_at[index] > getm_at[index] && gets_at[index] < answer.cycle) begin
+        reads_passed++;
+        if (answer.fdest != reader || !answer.store_pending) begin
+          env::fail($sformatf(
+                    "open overflow: line %h: the read passed the queued answer, which left as %s",
+                    addr[index], env::describe_event(answer)));
+          env::dump_events(addr[index]);
+        end else begin
+          extended++;
+          if (rank >= 16) extended_late++;
+        end
+      end
+    end
+    $display(
+        "open overflow: %0d reads passed queued answers, %0d extended them, %0d of those behind 16 others",
+        reads_passed, extended, extended_late);
+    if (queued <= 16) env::fail($sformatf("open overflow: only %0d answers were queued", queued));
+    if (extended_late == 0) begin
+      env::fail("open overflow: no read extended an answer queued behind 16 others");
+    end
+  endtask
+
+  // A COLLECT victim answered before its COLLECT leaves
+  //
+  // Stop 0 holds P and 15 tokens of a line and stop 3 holds the last token.
+  // Seven loads fill the rest of stop 0's set, and an eighth pushes the line
+  // out as a COLLECT victim while stop 4 reads or writes it, 8 cycles before
+  // to 24 cycles after that load. Each offset is sorted by what the ring
+  // shows and held to the outcome of that order. The sweep runs three times:
+  // with home stop 5, where a victim going home passes stop 4, then with a
+  // shared L1 copy at stop 0, whose back-invalidation delays the COLLECT, and
+  // last with home stop 2, where a victim going home does not pass stop 4.
+  task automatic test_victim_collect_race();
+    int unsigned holder = 0;
+    int unsigned other = 3;
+    int unsigned asker = 4;
+    int windows = 0;
+    int skipped = 0;
+    string window_offsets = "";
+    need_agents(4);
+    for (int unsigned pass = 0; pass < 99; pass++) begin
+      int offset = int'(pass % 33) - 8;
+      bit l1_copy = pass / 33 == 1;
+      for (int unsigned kind = 0; kind < 2; kind++) begin
+        int unsigned round = 2 * pass + kind;
+        line_addr_t addr = proto_line(pass < 66 ? 1 : 0, 300 + round);
+        bit write = kind != 0;
+        longint unsigned asked;
+        longint unsigned finished = 0;
+        result_t result;
+        longint unsigned start;
+        longint unsigned collect;
+        event_t answer;
+        int sends;
+        string order;
+        bit built;
+
+        // Stop 0 keeps P and 15 tokens, stop 3 one
+        own_line(holder, addr, l1_copy);
+        run(agent_at(other), OP_LOAD, addr, result);
+        for (int unsigned way = 1; way < CFG.WAYS; way++) begin
+          void'(env::issue(agent_at(holder), OP_LOAD, env::same_set(addr, way)));
+        end
+        wait_all();
+        quiesce();
+        built = env::mon_hold(holder, addr) == 15 && env::mon_prio(holder, addr);
+        if (!built) skipped++;
+
+        start = now;
+        if (offset < 0) begin
+          void'(env::issue(agent_at(asker), write ? OP_STORE : OP_LOAD, addr));
+          cycles(-offset);
+          void'(env::issue(agent_at(holder), OP_LOAD, env::same_set(addr, CFG.WAYS)));
+        end else begin
+          void'(env::issue(agent_at(holder), OP_LOAD, env::same_set(addr, CFG.WAYS)));
+          cycles(offset);
+          void'(env::issue(agent_at(asker), write ? OP_STORE : OP_LOAD, addr));
+        end
+        wait_all_for(addr);
+        quiesce();
+
+        collect = request_sent(holder, addr, REQ_COLLECT, start);
+        sends = sends_since(holder, addr, start, answer);
+        asked = request_sent(asker, addr, write ? REQ_GETM : REQ_GETS, start);
+        asked = asked != 0 ? request_at(asked, addr, asker, holder) : 0;
+        foreach (events[index]) begin
+          if (events[index].kind == EV_TAKE && events[index].stop == holder &&
+              events[index].addr == addr && events[index].cycle >= start) begin
+            finished = events[index].cycle;
+          end
+        end
+        predict_none(addr);
+        if (!built) begin
+          order = "not built, the line left stop 0 before the last load";
+        end else if (collect == 0 && sends == 1 && answer.kind == EV_DATA && answer.prio &&
+            answer.tokens == 15 && answer.dest == asker) begin
+          // The victim entry or, for a write, the tags sent everything to stop 4
+          order = write ? "answered before any COLLECT" : "victim entry answered, COLLECT dropped";
+          env::pred_set(asker, addr, write ? 16 : 15, 1'b1);
+          if (!write) env::pred_set(other, addr, 1, 1'b0);
+          if (!write) begin
+            windows++;
+            window_offsets = {
+              window_offsets, $sformatf(" %0d%s/%0d", home_stop(addr), l1_copy ? "L1" : "", offset)
+            };
+            env::count_cover("COLLECT victim answered before it left");
+          end
+        end else if (collect != 0 && answer.kind == EV_DATA && answer.prio &&
+                     answer.tokens == TokensPerLine && answer.dest == asker) begin
+          // The COLLECT recorded the request and sent everything on completion
+          order = "COLLECT left first";
+          env::pred_set(asker, addr, 16, 1'b1);
+        end else if (collect != 0 && answer.kind == EV_DATA && answer.prio &&
+                     answer.tokens == TokensPerLine && answer.dest == home_stop(addr) &&
+                     finished != 0 && asked > finished) begin
+          // The request came after the COLLECT completed and stop 4 took the victim on its way
+          order = "request after the COLLECT completed";
+          env::pred_set(asker, addr, 16, 1'b1);
+        end else if (!write && collect != 0 && answer.kind == EV_DATA && !answer.prio &&
+                     answer.tokens == 1 && answer.dest == asker) begin
+          // The tags answered the read, then the COLLECT took everything home
+          order = "read answered from the tags";
+          env::pred_set(home_stop(addr), addr, 16, 1'b1);
+        end else begin
+          order = "unexpected";
+          env::fail($sformatf(
+                    "victim collect race, offset %0d, %s, home %0d: %0d messages from stop 0, request at stop 0 in %0d, COLLECT sent in %0d",
+                    offset, write ? "write" : "read", home_stop(addr), sends, asked, collect));
+          env::dump_events(addr);
+        end
+        $display("victim collect race, home %0d%s, offset %0d, %s: %s", home_stop(addr),
+                 l1_copy ? ", L1 copy" : "", offset, write ? "write" : "read", order);
+        if (built && order != "unexpected") begin
+          env::check_pred(addr, $sformatf("victim collect race, %s", order));
+        end
+
+        // Stop 4 takes the other lines, so the next round finds stop 0's set empty
+        for (int unsigned way = 1; way <= CFG.WAYS; way++) begin
+          void'(env::issue(agent_at(asker), OP_STORE, env::same_set(addr, way)));
+        end
+        wait_all();
+        quiesce();
+      end
+    end
+    $display(
+        "victim collect race: the read met the unsent victim entry at home/offset%s (%0d), %0d rounds not built",
+        window_offsets, windows, skipped);
+    if (windows == 0) begin
+      env::fail("victim collect race: no offset met the victim entry before its COLLECT");
+    end
+  endtask
+
+  // L1-present bits of ways reused at once
+  //
+  // Agent 0 fills one set with loads and stores, and after an offset misses
+  // on eight more lines of the set, which evicts lines just granted, while
+  // some of the stored lines are written back. Then another agent stores to
+  // all sixteen lines: agent 0's L1 must see one probe for each line it holds
+  // and none for the others. Agent 0 then reads every line back.
+  function automatic bit stored(int unsigned way);
+    return way < 8 ? way % 2 == 0 : way % 3 == 0;
+  endfunction
+
+  task automatic test_l1_bit_reuse();
+    int unsigned owner = agent_stop(0);
+    int unsigned rounds = 64;
+    int unsigned empty_probes = 0;
+    int unsigned probes = 0;
+    need_agents(2);
+    for (int unsigned round = 0; round < rounds; round++) begin
+      int unsigned writer = 1 + round % (agents - 1);
+      int unsigned offset = round % 32;
+      bit write_back = round / 32 % 2 == 0;
+      line_addr_t base = line_addr_t'(64'h1_0000 + 64'(round) * 64'(CFG.SETS) * 16 +
+                                      64'(round % CFG.SETS));
+      line_addr_t addr[16];
+      bit held[16];
+      longint unsigned start;
+      longint unsigned step;
+      int unsigned count[16];
+      for (int unsigned way = 0; way < 16; way++) begin
+        addr[way] = env::same_set(base, way);
+        count[way] = 0;
+      end
+
+      // Fill, then refill the ways of lines just granted
+      start = now;
+      for (int unsigned way = 0; way < 8; way++) begin
+        void'(env::issue(0, stored(way) ? OP_STORE : OP_LOAD, addr[way]));
+      end
+      cycles(offset);
+      for (int unsigned way = 8; way < 16; way++) begin
+        void'(env::issue(0, stored(way) ? OP_STORE : OP_LOAD, addr[way]));
+      end
+
+      // Only written lines leave the L1 by themselves, through a writeback
+      if (write_back) begin
+        for (int unsigned way = 0; way < 16; way++) begin
+          if (stored(way)) void'(env::issue(0, OP_EVICT, addr[way]));
+        end
+      end
+      wait_all();
+      quiesce();
+      foreach (probe_answers[index]) begin
+        if (probe_answers[index].stop == owner && probe_answers[index].cycle >= start &&
+            !probe_answers[index].had_copy) begin
+          empty_probes++;
+          if (!write_back) begin
+            env::fail($sformatf(
+                      "L1 bit reuse, round %0d, offset %0d: agent 0's L1 probed for line %h, which it never held or had lost to a probe",
+                      round, offset, probe_answers[index].addr));
+          end
+        end
+      end
+
+      // The writer takes every line
+      for (int unsigned way = 0; way < 16; way++) held[way] = env::has_l1_copy(owner, addr[way]);
+      step = now;
+      for (int unsigned way = 0; way < 16; way++) void'(env::issue(writer, OP_STORE, addr[way]));
+      wait_all();
+      quiesce();
+      foreach (probe_answers[index]) begin
+        if (probe_answers[index].stop != owner || probe_answers[index].cycle < step) continue;
+        probes++;
+        for (int unsigned way = 0; way < 16; way++) begin
+          if (probe_answers[index].addr == addr[way]) count[way]++;
+        end
+        if (!probe_answers[index].had_copy) begin
+          env::fail($sformatf(
+                    "L1 bit reuse, round %0d: agent 0's L1 probed for line %h, which it does not hold",
+                    round, probe_answers[index].addr));
+        end
+      end
+      for (int unsigned way = 0; way < 16; way++) begin
+        if (count[way] != 32'(held[way])) begin
+          env::fail($sformatf(
+                    "L1 bit reuse, round %0d, offset %0d: line %h probed %0d times, its L1 copy %s",
+                    round, offset, addr[way], count[way], held[way] ? "was held" : "was not held"));
+        end
+      end
+
+      // Every line read back
+      for (int unsigned way = 0; way < 16; way++) void'(env::issue(0, OP_LOAD, addr[way]));
+      wait_all();
+    end
+    quiesce();
+    $display(
+        "L1 bit reuse: %0d rounds, %0d probes of held lines by the writers, %0d probes found no copy while lines were refilled",
+        rounds, probes, empty_probes);
+  endtask
+
+  // Snoop answers that wait for an L1 probe
+  //
+  // Agent 0 holds lines its L1 keeps unique, every other one written, so each
+  // read by another agent needs a downgrade probe first. The latency runs from
+  // the handshake of the probe answer's last beat to the answer on agent 0's
+  // ring output, both as the monitor and the L1 model sample them.
+  task automatic probe_phase(int unsigned mode, int unsigned first, string label);
+    int unsigned holder = agent_stop(0);
+    int unsigned lines = 2 * (agents - 1);
+    int unsigned hist[2][64];
+    int unsigned count[2] = '{0, 0};
+    int unsigned sum[2] = '{0, 0};
+    int unsigned worst[2] = '{0, 0};
+    int unsigned best[2] = '{0, 0};
+    int unsigned first_worst = 0;
+    longint unsigned start;
+    result_t result;
+    foreach (hist[dirty, index]) hist[dirty][index] = 0;
+    for (int unsigned index = 0; index < lines; index++) begin
+      run(0, index % 2 == 0 ? OP_STORE : OP_LOAD, env::line_at(0, 0, first + index), result);
+    end
+    quiesce();
+    filler_free_every = mode == 1 ? 4 : 0;
+    filler_load_percent = mode == 2 ? 75 : 0;
+    filler_on = mode != 0;
+    cycles(4 * Stops);
+    start = now;
+    for (int unsigned index = 0; index < lines; index++) begin
+      run(1 + index % (agents - 1), OP_LOAD, env::line_at(0, 0, first + index), result);
+    end
+    hold_release();
+    quiesce();
+    for (int unsigned index = 0; index < lines; index++) begin
+      line_addr_t addr = env::line_at(0, 0, first + index);
+      int unsigned reader = agent_stop(1 + index % (agents - 1));
+      probe_answer_t probe;
+      bit probed = 1'b0;
+      longint unsigned answered = 0;
+      int unsigned latency;
+      int unsigned dirty;
+      foreach (probe_answers[entry]) begin
+        if (probe_answers[entry].stop == holder && probe_answers[entry].addr == addr &&
+            probe_answers[entry].cycle >= start) begin
+          probe  = probe_answers[entry];
+          probed = 1'b1;
+        end
+      end
+      foreach (events[entry]) begin
+        if (answered == 0 && events[entry].kind inside {EV_TOK, EV_DATA} &&
+            events[entry].stop == holder && events[entry].addr == addr &&
+            events[entry].dest == reader && events[entry].cycle >= start) begin
+          answered = events[entry].cycle;
+        end
+      end
+      if (!probed || answered == 0) begin
+        env::fail($sformatf("%s: read of %h by stop %0d drew %s", label, addr, reader,
+                            !probed ? "no probe of agent 0's L1" : "no answer from agent 0"));
+        env::dump_events(addr);
+        continue;
+      end
+      if (answered <= probe.cycle) begin
+        env::fail($sformatf(
+                  "%s: agent 0 answered the read of %h in cycle %0d, before its L1 in %0d", label,
+                  addr, answered, probe.cycle));
+        continue;
+      end
+      latency = int'(answered - probe.cycle);
+      dirty = 32'(probe.dirty);
+      if (latency > 6) begin
+        $display("  %s: line %h, %s probe answer in %0d (first beat %0d), answer to stop %0d in %0d",
+                 label, addr, probe.dirty ? "dirty" : "clean", probe.cycle, probe.first_cycle,
+                 reader, answered);
+      end
+      hist[dirty][latency>63?63 : latency]++;
+      if (count[dirty] == 0 || latency < best[dirty]) best[dirty] = latency;
+      if (latency > worst[dirty]) worst[dirty] = latency;
+      if (int'(answered - probe.first_cycle) > first_worst) begin
+        first_worst = int'(answered - probe.first_cycle);
+      end
+      sum[dirty] += latency;
+      count[dirty]++;
+    end
+    for (int dirty = 0; dirty < 2; dirty++) begin
+      string histogram = "";
+      for (int index = 0; index < 64; index++) begin
+        if (hist[dirty][index] != 0) begin
+          histogram = {histogram, $sformatf(" %0d:%0d", index, hist[dirty][index])};
+        end
+      end
+      $display(
+          "probe answer to ring, %s, %s probe answers: %0d, min %0d, mean %s, max %0d cycles, histogram%s",
+          label, dirty != 0 ? "dirty" : "clean", count[dirty], best[dirty],
+          mean_text(sum[dirty], count[dirty]), worst[dirty], histogram);
+    end
+    $display("probe answer to ring, %s: at most %0d cycles from the first beat of the probe answer",
+             label, first_worst);
+    if (count[0] + count[1] != lines) begin
+      env::fail($sformatf("%s: %0d of %0d answers measured", label, count[0] + count[1], lines));
+    end
+    if (mode != 2 && (worst[0] > 6 || worst[1] > 6)) begin
+      env::fail($sformatf("%s: an answer left %0d cycles after the probe answer, target 6", label,
+                          worst[0] > worst[1] ? worst[0] : worst[1]));
+    end
+  endtask
+
+  task automatic test_snoop_probe_latency();
+    need_agents(2);
+    for (int ring = 0; ring < 2; ring++) begin
+      for (int home = 0; home < 2; home++) begin
+        filler_line[ring][home] = env::line_at(ring, home, 4000);
+        poison[filler_line[ring][home]] = 1'b1;
+        touched[filler_line[ring][home]] = 1'b1;
+      end
+    end
+    probe_phase(0, 2100, "idle ring");
+    probe_phase(1, 2200, "one slot in four free");
+    probe_phase(2, 2300, "random 75% load, reported only");
+  endtask
+
+  // Hits while GETMs take tokens and read no data
+  //
+  // Agent 0 holds one token, without P, of each line of a pool the other
+  // agents own, so a GETM for a pool line makes it send its token and write
+  // its snoop copy, and no data is read. Meanwhile its L1 hits on eight lines
+  // the L2 holds whole, one load at a time.
+  bit stream_done;
+
+  task automatic token_stream(line_addr_t pool[$], int unsigned shift);
+    for (int unsigned index = 0; index < pool.size(); index++) begin
+      void'(env::issue(1 + (index + shift) % (agents - 1), OP_STORE, pool[index]));
+      cycles(4);
+    end
+    stream_done = 1'b1;
+  endtask
+
+  task automatic test_hit_under_token_snoops();
+    int unsigned hitter = agent_stop(0);
+    line_addr_t pool[$];
+    line_addr_t hits[8];
+    int unsigned count = 0;
+    int unsigned late = 0;
+    int unsigned sum = 0;
+    int unsigned worst = 0;
+    int unsigned overlapped = 0;
+    int unsigned token_answers = 0;
+    result_t result;
+    need_agents(4);
+    for (int unsigned index = 0; index < 96; index++) begin
+      pool.push_back(line_addr_t'(64'h8000 + 64'(index)));
+    end
+    for (int unsigned index = 0; index < 8; index++) begin
+      hits[index] = line_addr_t'(64'h9000 + 64'(index));
+      run(0, OP_STORE, hits[index], result);
+      run(0, OP_EVICT, hits[index], result);
+    end
+    foreach (pool[index]) void'(env::issue(1 + index % (agents - 1), OP_STORE, pool[index]));
+    wait_all();
+
+    for (int unsigned round = 0; round < 2; round++) begin
+      longint unsigned start;
+
+      // Agent 0 takes one token of every pool line
+      foreach (pool[index]) void'(env::issue(0, OP_LOAD, pool[index]));
+      wait_all();
+      quiesce();
+      foreach (pool[index]) begin
+        if (env::mon_hold(hitter, pool[index]) != 1 || env::mon_prio(hitter, pool[index])) begin
+          env::fail($sformatf("hit under token snoops: agent 0 holds %0d tokens of %h, expected 1",
+                              env::mon_hold(hitter, pool[index]), pool[index]));
+          return;
+        end
+      end
+
+      // The stream of GETMs, and hits until it has passed
+      start = now;
+      stream_done = 1'b0;
+      fork
+        token_stream(pool, round + 1);
+      join_none
+      while (!stream_done || open_tickets != 0) begin
+        for (int unsigned index = 0; index < 8; index++) begin
+          int unsigned latency;
+          bit met = 1'b0;
+          run(0, OP_LOAD, hits[index], result);
+          env::expect_result(result, 1'b1, CORE_READ_SHARED,
+                             CFG.EXCLUSIVE_GRANT ? GRANT_UNIQUE : GRANT_SHARED,
+                             "hit under token snoops");
+          latency = int'(result.first_beat_cycle - result.accept_cycle);
+          foreach (events[event_index]) begin
+            if (events[event_index].kind == EV_TOK && events[event_index].stop == hitter &&
+                stop_kind(events[event_index].dest) == STOP_AGENT &&
+                events[event_index].cycle >= result.accept_cycle &&
+                events[event_index].cycle <= result.first_beat_cycle + 2) begin
+              met = 1'b1;
+            end
+          end
+          count++;
+          sum += latency;
+          if (met) overlapped++;
+          if (latency > worst) worst = latency;
+          if (latency != HitLatency) begin
+            late++;
+            if (late <= 8) begin
+              foreach (events[event_index]) begin
+                if (events[event_index].kind == EV_REQ && events[event_index].stop != hitter &&
+                    request_at(events[event_index].cycle, events[event_index].addr,
+                               events[event_index].stop, hitter) + 4 >= result.accept_cycle &&
+                    request_at(events[event_index].cycle, events[event_index].addr,
+                               events[event_index].stop, hitter) <= result.first_beat_cycle) begin
+                  $display("  %s, at agent 0 in %0d", env::describe_event(events[event_index]),
+                           request_at(events[event_index].cycle, events[event_index].addr,
+                                      events[event_index].stop, hitter));
+                end
+              end
+              env::fail($sformatf(
+                        "hit under token snoops: line %h, first beat %0d cycles after acceptance (cycle %0d), expected %0d",
+                        hits[index], latency, result.accept_cycle, HitLatency));
+            end
+          end
+          run(0, OP_EVICT, hits[index], result);
+        end
+      end
+      foreach (events[index]) begin
+        if (events[index].kind == EV_TOK && events[index].stop == hitter &&
+            stop_kind(events[index].dest) == STOP_AGENT && events[index].cycle >= start) begin
+          token_answers++;
+        end
+      end
+      quiesce();
+    end
+    $display(
+        "hit latency under token-only snoops: %0d hits, %0d with a token answer of agent 0 in flight, mean %s, max %0d cycles, %0d not 8; %0d token answers",
+        count, overlapped, mean_text(sum, count), worst, late, token_answers);
+    if (late > 8) begin
+      env::fail($sformatf("hit under token snoops: %0d hits in all missed 8 cycles", late));
+    end
+    if (token_answers != 2 * pool.size()) begin
+      env::fail($sformatf("hit under token snoops: %0d token answers from agent 0, expected %0d",
+                          token_answers, 2 * pool.size()));
+    end
+    if (overlapped < 16) begin
+      env::fail($sformatf("hit under token snoops: only %0d hits overlapped a token answer",
+                          overlapped));
     end
   endtask
 
@@ -2204,6 +2945,51 @@ module tst_tb_test #(
     if (test_name == "reset_traffic") begin
       test_matched = 1'b1;
       test_reset_traffic();
+      test_ran = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "open_overflow") begin
+      test_matched = 1'b1;
+      test_open_overflow();
+      test_ran = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "victim_collect_race") begin
+      test_matched = 1'b1;
+      test_victim_collect_race();
+      test_ran = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "l1_bit_reuse") begin
+      test_matched = 1'b1;
+      test_l1_bit_reuse();
+      test_ran = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "snoop_probe_latency") begin
+      test_matched = 1'b1;
+      test_snoop_probe_latency();
+      test_ran = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "hit_under_token_snoops") begin
+      test_matched = 1'b1;
+      test_hit_under_token_snoops();
       test_ran = 1'b1;
     end
   end

@@ -223,10 +223,10 @@ module tst_tag_array #(
   end
 
   // Core-side writes wait one cycle in a register per writer, so the choice of
-  // the write below is made from flops. Ready is only shown with a request,
-  // because the MSHR file turns it into its outbound push valid. A snoop write
-  // is newer than every request already registered and supersedes their token
-  // fields.
+  // the write below is made from flops, and ready does not depend on valid,
+  // because the MSHR file raises its write only in a cycle where it is taken.
+  // A snoop write is newer than every request already registered and
+  // supersedes their token fields.
   column_write_t [Writers-1:0] request_q;
   column_write_t [Writers-1:0] kept;
   writer_mask_t  [Writers-1:0] older_q;
@@ -276,8 +276,7 @@ module tst_tag_array #(
 
   always_comb begin
     for (int unsigned writer = 0; writer < Writers; writer++) begin
-      upd_ready_o[writer] = upd_valid_i[writer] && walk_done_q &&
-          (!request_q[writer].valid || grant[writer]);
+      upd_ready_o[writer] = walk_done_q && (!request_q[writer].valid || grant[writer]);
       take[writer] = upd_valid_i[writer] && upd_ready_o[writer];
       stays[writer] = request_q[writer].valid && !grant[writer];
     end
@@ -523,9 +522,7 @@ module tst_tag_array #(
   end
 
   // Handshakes
-  // The MSHR file offers its write together with an outbound push and may
-  // withdraw both, so writer 1 is not held to a stable request
-  for (genvar writer = 0; writer < Writers; writer += 2) begin : g_writer_hold
+  for (genvar writer = 0; writer < Writers; writer++) begin : g_writer_hold
     a_upd_hold :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       upd_valid_i[writer] && !upd_ready_o[writer] |=> upd_valid_i[writer] && $stable(

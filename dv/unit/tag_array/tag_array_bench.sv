@@ -289,12 +289,8 @@ module tag_array_bench #(
       end
     end
 
-    // This cycle's core-side writes, each writer registered on its own
-    for (int writer = 0; writer < Writers; writer++) begin
-      if (upd_ready[writer] && !upd_valid[writer]) begin
-        fail($sformatf("writer %0d ready without a request", writer));
-      end
-    end
+    // This cycle's core-side writes, each writer registered on its own. A
+    // writer's ready may be high without its request.
     accepted = upd_valid & upd_ready;
 
     // Snoop results of the last cycle's reads
