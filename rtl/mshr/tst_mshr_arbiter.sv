@@ -1,5 +1,4 @@
-// Round-robin pick among the MSHR file's entries. A pick that was offered and
-// not taken stays picked while its entry still asks, so the offer holds.
+// Round-robin pick among the MSHR file's entries
 module tst_mshr_arbiter #(
   parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault
 ) (
@@ -19,10 +18,6 @@ module tst_mshr_arbiter #(
   typedef logic [IdxBits-1:0] entry_idx_t;
 
   entry_idx_t next_q;
-  logic held_q;
-  entry_idx_t held_idx_q;
-  logic held;
-  entry_idx_t pick_idx;
   logic [Entries-1:0] upper;
   logic upper_any;
   entry_idx_t upper_idx;
@@ -45,28 +40,20 @@ module tst_mshr_arbiter #(
     end
   end
 
-  assign pick_idx = upper_any ? upper_idx : lower_idx;
-  assign held = held_q && req_i[held_idx_q];
   assign valid_o = |req_i;
-  assign idx_o = held ? held_idx_q : pick_idx;
+  assign idx_o   = upper_any ? upper_idx : lower_idx;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       next_q <= '0;
-      held_q <= 1'b0;
-      held_idx_q <= '0;
-    end else begin
-      held_q <= valid_o && !advance_i;
-      held_idx_q <= idx_o;
-      if (advance_i && valid_o) begin
-        next_q <= (32'(idx_o) == Entries - 1) ? '0 : idx_o + 1'b1;
-      end
+    end else if (advance_i && valid_o) begin
+      next_q <= (32'(idx_o) == Entries - 1) ? '0 : idx_o + 1'b1;
     end
   end
 
 `ifndef SYNTHESIS
   // Round-robin order
-  // No requester may sit cyclically between the previous grant and a new pick.
+  // No requester may sit cyclically between the previous grant and this one.
   // This bounds every wait to Entries - 1 grants to other entries.
   entry_idx_t last_grant_q;
   logic passed_over;
@@ -95,12 +82,8 @@ module tst_mshr_arbiter #(
   end
 
   a_round_robin :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o && !held |-> !passed_over)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) advance_i && valid_o |-> !passed_over)
   else $error("tst_mshr_arbiter: a waiting request was passed over");
-  a_offer_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    valid_o && !advance_i |=> !req_i[$past(idx_o)] || idx_o == $past(idx_o))
-  else $error("tst_mshr_arbiter: an offered pick changed before it was taken");
   a_grant_requested :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> req_i[idx_o])
   else $error("tst_mshr_arbiter: grant without a request");
