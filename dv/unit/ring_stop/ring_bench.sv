@@ -61,6 +61,10 @@ module ring_bench #(
   logic                  tok_ready       [N];
   logic                  data_valid      [N];
   ring_data_t            data_msg        [N];
+  // A data offer with the late flag: the line follows a cycle after the slot
+  logic                  data_late       [N];
+  line_data_t            data_payload    [N];
+  line_data_t            late_line       [N];
   logic                  data_ready      [N];
 
   ring_req_t             snoop           [N];
@@ -148,8 +152,8 @@ module ring_bench #(
         .tok_inject_ready_o (tok_ready[s]),
         .data_inject_valid_i(data_valid[s]),
         .data_inject_i      (data_msg[s]),
-        .data_inject_late_i (1'b0),
-        .data_payload_i     ('0),
+        .data_inject_late_i (data_late[s]),
+        .data_payload_i     (data_payload[s]),
         .data_inject_ready_o(data_ready[s]),
         .error_o            (err[s]),
         .events_o           (ev[s])
@@ -704,6 +708,10 @@ module ring_bench #(
     next_data = di;
     if (fire[SubData]) begin
       next_data = data_msg[s];
+      if (data_late[s]) begin
+        next_data.data = late_line[s];
+        hit("data line a cycle late");
+      end
     end else begin
       next_data.tokens = vd.after.tokens;
       next_data.dest = vd.after.dest;
@@ -1115,6 +1123,9 @@ module ring_bench #(
 
   task automatic drive_random();
     for (int s = 0; s < stops; s++) begin
+      // The line of a late data message in the cycle after its slot, and
+      // anything else otherwise
+      data_payload[s] <= (hs[s][SubData] && data_late[s]) ? late_line[s] : random_line();
       if (!rst_n[s]) begin
         active[s] <= 1'b0;
         room[s]   <= 1'b0;
@@ -1123,6 +1134,7 @@ module ring_bench #(
           req_valid[s]  <= 1'b0;
           tok_valid[s]  <= 1'b0;
           data_valid[s] <= 1'b0;
+          data_late[s]  <= 1'b0;
         end
         continue;
       end
@@ -1134,6 +1146,7 @@ module ring_bench #(
         end else if (hs[s][SubTok]) begin
           tok_valid[s] <= 1'b0;
         end
+        data_late[s] <= 1'b0;
         if ((hs[s][SubData] || !data_valid[s]) && keep_offering && all_out_of_reset) begin
           data_valid[s] <= chance(p_mem);
           data_msg[s]   <= mem_data(s);
@@ -1186,11 +1199,20 @@ module ring_bench #(
           end else begin
             m = random_data(random_pool_line());
           end
+          // A late offer carries a wrong line, which must not reach the ring
+          if (chance(50)) begin
+            late_line[s] = m.data;
+            m.data = ~m.data;
+            data_late[s] <= 1'b1;
+          end else begin
+            data_late[s] <= 1'b0;
+          end
           data_valid[s] <= 1'b1;
           data_msg[s]   <= m;
           offer_start[s][SubData] = cycle + 1;
         end else begin
           data_valid[s] <= 1'b0;
+          data_late[s]  <= 1'b0;
         end
       end
 
@@ -1215,6 +1237,8 @@ module ring_bench #(
       req_valid[s] <= d_valid[s][SubReq];
       tok_valid[s] <= d_valid[s][SubTok];
       data_valid[s] <= d_valid[s][SubData];
+      data_late[s] <= 1'b0;
+      data_payload[s] <= '0;
       req_msg[s] <= d_req[s];
       tok_msg[s] <= d_tok[s];
       data_msg[s] <= d_data[s];
@@ -1238,6 +1262,8 @@ module ring_bench #(
         req_valid[s] <= 1'b0;
         tok_valid[s] <= 1'b0;
         data_valid[s] <= 1'b0;
+        data_late[s] <= 1'b0;
+        data_payload[s] <= '0;
         req_msg[s] <= '0;
         tok_msg[s] <= '0;
         data_msg[s] <= '0;
@@ -1968,6 +1994,7 @@ module ring_bench #(
           };
           "random", "busy", "reset":
           need = '{
+              "data line a cycle late",
               "request back",
               "request snooped",
               "request held by busy line",
