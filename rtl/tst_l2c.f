@@ -12,7 +12,6 @@ rtl/snoop/tst_snoop_pipe.sv
 rtl/snoop/tst_snoop_pool.sv
 rtl/snoop/tst_snoop_retbuf.sv
 rtl/snoop/tst_snoop_engine.sv
-rtl/tag/tst_tag_update_queue.sv
 rtl/tag/tst_tag_bank.sv
 rtl/tag/tst_tag_array.sv
 rtl/data/tst_data_bank.sv
@@ -21,6 +20,7 @@ rtl/data/tst_data_array.sv
 rtl/mshr/tst_mshr_arbiter.sv
 rtl/mshr/tst_mshr_entry.sv
 rtl/mshr/tst_mshr_file.sv
+rtl/core/tst_core_tag_port.sv
 rtl/core/tst_core_hit_pipe.sv
 rtl/core/tst_core_probe.sv
 rtl/core/tst_core_rsp.sv
