@@ -1730,14 +1730,15 @@ module tst_tb_test #(
     line_jobs = 1;
   endtask
 
-  // Random traffic with bursts of loads and stores to one line from one L1,
-  // random backpressure on every L1 channel and random probe answer delays
-  task automatic burst_traffic(int unsigned operations, int unsigned depth);
+  // Random traffic with random backpressure on every L1 channel and random
+  // probe answer delays. random_bp adds bursts of loads and stores to one line
+  // from one L1, random_delay leaves them out.
+  task automatic burst_traffic(int unsigned operations, int unsigned depth, bit bursts);
     int unsigned issued = 0;
     while (issued < operations) begin
       int unsigned agent = env::urange(agents);
       if (cmd_q[agent].size() < depth) begin
-        if (env::chance(30)) begin
+        if (bursts && env::chance(30)) begin
           line_addr_t  addr = random_line();
           int unsigned count = 2 + env::urange(CFG.MERGES + 1);
           for (int unsigned index = 0; index < count && issued < operations; index++) begin
@@ -1755,7 +1756,7 @@ module tst_tb_test #(
     end
   endtask
 
-  task automatic test_random_bp(int unsigned operations);
+  task automatic test_random_bp(int unsigned operations, bit bursts);
     string full_cover = $sformatf("request accepted behind %0d of its line", CFG.MERGES - 1);
     fixed_timing = 1'b0;
     knob_req_gap = 5 + env::urange(36);
@@ -1766,18 +1767,18 @@ module tst_tb_test #(
     knob_store_delay = 5 + env::urange(36);
     knob_probe_delay = 10 + env::urange(31);
     probe_delay_max = 8 + env::urange(41);
-    line_jobs = CFG.MERGES + 1;
+    line_jobs = bursts ? CFG.MERGES + 1 : 1;
     pool_sets = 3;
     pool_ways = CFG.WAYS + 4;
     $display(
-      "random_bp: gaps request %0d%% writeback %0d%% probe answer %0d%%, stalls response %0d%% probe %0d%%, probe delay %0d%% up to %0d cycles",
-      knob_req_gap, knob_wb_gap, knob_probe_rsp_gap, knob_rsp_stall, knob_probe_stall,
+      "%s: gaps request %0d%% writeback %0d%% probe answer %0d%%, stalls response %0d%% probe %0d%%, probe delay %0d%% up to %0d cycles",
+      test_name, knob_req_gap, knob_wb_gap, knob_probe_rsp_gap, knob_rsp_stall, knob_probe_stall,
       knob_probe_delay, probe_delay_max);
-    burst_traffic(operations, 8);
+    burst_traffic(operations, 8, bursts);
     quiesce();
-    $display("random_bp: %0d loads checked, %0d stores, %0d L1 hits, %0d L2 requests, %0d probes",
-             ref_loads, ref_stores, l1_hits, l2_requests, probes_seen);
-    if (!cover_count.exists(full_cover)) begin
+    $display("%s: %0d loads checked, %0d stores, %0d L1 hits, %0d L2 requests, %0d probes",
+             test_name, ref_loads, ref_stores, l1_hits, l2_requests, probes_seen);
+    if (bursts && !cover_count.exists(full_cover)) begin
       env::fail($sformatf("random_bp: no line had %0d requests outstanding at once", CFG.MERGES));
     end
     line_jobs = 1;
@@ -1804,10 +1805,10 @@ module tst_tb_test #(
   initial begin
     int unsigned operations;
     wait (test_go);
-    if (test_name == "random_bp") begin
+    if (test_name == "random_bp" || test_name == "random_delay") begin
       test_matched = 1'b1;
       if (!$value$plusargs("operations=%d", operations)) operations = 3000;
-      test_random_bp(operations);
+      test_random_bp(operations, test_name == "random_bp");
       test_ran = 1'b1;
     end
   end
