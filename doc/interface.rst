@@ -168,8 +168,12 @@ one response are never interleaved with another response's.
 
 An L2 hit with the needed permission (at least one token for a read, all 16
 for a write) answers with its first beat on ``core_rsp`` 8 cycles after the
-request was accepted, when ``core_rsp_ready_i`` is high and no bank conflict
-or snoop update is in the way. Misses, and hits without enough tokens, are
+request was accepted, unless a snoop data read holds the line's data bank in
+the cycle the hit reads it. Snoop lookups and snoop updates of other lines
+never delay a hit. The figure assumes that ``core_rsp_ready_i`` is high, that
+every earlier request of the L1 has been decided (requests are decided in
+acceptance order) and that no fill or eviction of this agent is being written
+to the same tag bank at that time. Misses, and hits without enough tokens, are
 answered when the miss completes on the ring. Up to ``MSHRS`` lines can miss
 at once; further requests for a line that already has a miss outstanding
 merge into it (up to ``MERGES`` per line) and are answered in acceptance
@@ -241,6 +245,17 @@ is served normally. The ring, every agent and the memory stops are reset
 together; resetting one agent alone while others run loses tokens and is
 outside the protocol. While ``rst_ni`` is low every ready output is low and
 every ring output is invalid.
+
+No line contents survive a reset. Once the walk is done the L2 holds no copy
+and no token, and the data of every line it or its L1 held is lost, dirty
+lines included. The L1 is reset with its agent, because the L2 answers no
+request accepted before the reset and no longer knows which lines the L1
+holds. Each memory stop leaves reset holding all 16 tokens of every line it is
+home to and returns every line with the contents it had at power-up. A store
+made before a reset is therefore never seen after it. A load after a reset
+returns the latest store made since the reset, or the power-up contents when
+there is none, and the testbench's reference model starts the store order of
+every line again at each reset.
 
 Registers
 ---------

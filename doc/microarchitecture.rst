@@ -85,6 +85,12 @@ Channels
      - ring stop
      - ``ring_tok_t``, ``ring_data_t``
      - valid/ready, ready means injected this cycle
+   * - early data line
+     - snoop engine
+     - ring stop
+     - late flag with the data offer, ``line_data_t``
+     - the line of a data message injected with the flag follows in the next
+       cycle
    * - request injection
      - MSHR file
      - ring stop
@@ -120,6 +126,11 @@ Channels
      - stop, MSHR, evict, core port
      - ``busy_line_t`` x 4
      - registered state (stage 0 is the stop's input)
+   * - queued data lines
+     - snoop engine
+     - MSHR file
+     - ``queued_lines_t``
+     - registered state
    * - victim view
      - evict
      - snoop engine, core port
@@ -209,14 +220,54 @@ Channels
 Tag copies
 ----------
 
-A core-side write names the fields it changes in ``tag_mask_t``. The tag array
-makes both copies converge: a core read returns the core copy merged with
-snoop writes still queued towards it, and a snoop read returns the snoop copy
-merged with core-side writes still queued towards it. Snoop writes change only
-tokens and prio. Core-side writes change the tag, the dirty bit and the L1
-bits, and change tokens and prio only when installing or evicting a line that
-the snoop engine cannot touch at that time (an outstanding MSHR's line, or a
-way being handed to the evict unit in a cycle with no busy match).
+Both tag copies are split into the two ring banks (set bit 0) and kept in
+1R1W register files with a per-bit write mask (``fakeregfile_128x64`` at full
+size, flops in the small build). In each copy the tag, dirty and L1 bits of
+all ways of a set share one word (the line word) and the token counts and prio
+bits share another (the token word). Both copies take exactly the same writes,
+so they differ only in who reads them: core lookups read the core copy, snoop
+lookups the snoop copy, and no lookup ever waits for a write. Only the
+pseudo-LRU bits are kept in flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - write port
+     - writer
+     - when
+   * - line word
+     - core-side write (tag, dirty, L1 bits)
+     - from the cycle after it was accepted, oldest first
+   * - token word
+     - snoop write
+     - in the cycle after the snoop engine presents it, always
+   * - token word
+     - core-side write that changes tokens or prio
+     - with its line fields, in a cycle with no snoop write in its bank
+
+A core-side write names the fields it changes in ``tag_mask_t``. Snoop writes
+change only tokens and prio. Core-side writes change the tag, the dirty bit and
+the L1 bits, and change tokens and prio only when installing or evicting a
+line that the snoop engine cannot touch at that time (an outstanding MSHR's
+line, or a way being handed to the evict unit in a cycle with no busy match).
+
+Each core-side writer (core port, MSHR file, evict unit) has a request
+register in the tag array. A write is taken into it whenever it is empty or
+being written, and the choice of the write of each bank is then made from
+these registers alone. The oldest registered request of a bank goes first,
+and requests taken in the same cycle count as older in writer order. A request
+that waits for the token port holds back younger requests of the same set and
+way only. The registered snoop write is newer than every registered core-side
+request, so it clears their token and prio fields for its way, which keeps a
+stale core-side count from landing after it.
+
+A read result is the RAM word with the writes it did not see laid over it,
+oldest first: the writes that landed in the cycle of the read, the registered
+core-side requests, then the registered snoop write. All of these are flops,
+so the merge adds one and-or level after the RAM. The copies therefore always
+return the same ways for the same set in the same cycle, which an assertion
+checks. The update queues between the copies are thus the request registers
+and the registered snoop write, and every lookup compares against both.
 
 Priority of a snoop lookup
 --------------------------
@@ -236,21 +287,21 @@ the MSHR drops it instead of injecting it.
 Timing contracts between units
 ------------------------------
 
-The tag array returns a core read in the cycle after it was accepted, merged
-with the snoop writes presented in the cycle of the read. A core-side write
-accepted in cycle c is seen by core reads accepted from c + 1 and by snoop
-reads whose results appear from c + 2. A snoop read result never merges the
-core-side write accepted in the same cycle: every writer holds a line while it
-is in snoop stage 0 or 1, so that write cannot name the line looked up, and the
-merge would close a combinational loop from the snoop decision through the
-outbound queue's ready and the MSHR file's tag write back to the read result.
-Within one cycle a core-side write is older than that cycle's snoop writes, and
-a later snoop write to a way clears the tokens and prio of core-side writes
-still queued for it.
+The tag array takes a core read in every cycle after the reset walk and
+returns it in the next cycle. A read accepted in cycle c, core or snoop, sees
+every core-side write accepted up to cycle c and every snoop write presented
+up to cycle c. Within one cycle the core-side writes are older than the snoop
+writes and are ordered core port, MSHR file, evict unit. A read result never
+merges a core-side write accepted in the result cycle: every writer holds a
+line while it is in snoop stage 0 or 1, so that write cannot name the line
+looked up.
 
-The MSHR file offers its tag write together with its outbound push so that
-both are accepted in the same cycle, and may withdraw the pair when one side is
-not ready. Every other valid/ready channel holds its payload until accepted.
+Every valid/ready channel holds its valid and payload until accepted. The MSHR
+file raises its outbound push and its tag write only in a cycle where they are
+taken, both in the same cycle for a hand-on. Holding them would not work,
+because a request for the line that passed while they waited would be recorded
+in the MSHR and change what they carry. The outbound queue and the tag array
+(for each core-side writer) therefore compute their ready without the valid.
 
 The data array answers snoop reads, core reads and line loads two cycles after
 the request or grant, and signals a victim capture done two cycles after its
@@ -263,5 +314,52 @@ Local order, as the protocol chapter finally states it, adds three holds to
 the busy-line rule: the outbound queue injects nothing for a line that has a
 request in stage 0 or 1, a return lookup takes a pipeline slot and is a busy
 line, and no local request for a line leaves while a data message for that line
-is queued at this stop. The last one needs the outbound queue to report queued
-data lines to the stop and is not built yet (see the README's known issues).
+is queued at this stop.
+
+For the last hold the outbound queue counts its data messages, from the push
+to the injection, in 32 groups of lines (line address bits 5 to 1, bit 0 being
+the ring), and exports a registered bit per group (``queued_lines_t``). The
+MSHR file leaves out of request injection every entry whose group bit is set
+on its ring. A request can thus wait behind a data message of another line of
+its group, which costs a few cycles and never lets a request out early. The
+bit is a flop, so the request injection, and with it the stop's take path,
+sees no comparator fed by the snoop decision.
+
+Outbound queue
+--------------
+
+The queue keeps its descriptors in a RAM in decision order. Messages that a
+passing request can still change also hold an entry of the open-message
+table, which stage 1 compares every cycle and which gives the message its
+final dest, fdest and store-pending bit when it is injected. The table has
+(A - 1) x ``MSHRS`` + ``VICTIMS`` + ``RETURN_ENTRIES`` entries for A agents,
+the bound of the protocol chapter (section Requests), so a snoop answer with P
+always finds one. The MSHR file and the evict unit keep a reserve of four free
+entries, counted from the previous cycle's state.
+
+A snoop answer moves through the engine as follows, counted from the cycle
+the request is in the stop's input register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - step
+   * - 0
+     - MSHR and victim compare, snoop-copy read
+   * - 1
+     - tag compare and decision, push into the issue window, data read
+   * - 2
+     - token message offered, or a data message offered with the late flag
+   * - 3
+     - the line leaves the data array's output register
+   * - 3 to 6
+     - the answer is on the ring output
+
+A data message offered in cycle 2 takes its slot in the stop's output register
+without its line, and the stop puts the line from the data array's output
+register on the ring output in cycle 3. The line thus reaches the next stop
+from a flop in the data array rather than from the stop's output register, and
+that path must be kept short in the layout. With one data slot in four free, a
+data answer that needs no probe has four slot chances, in cycles 2 to 5, and
+is on the ring by cycle 6.
