@@ -1652,7 +1652,8 @@ module tst_tb_test #(
     end
     quiesce();
 
-    // Every read that passed a queued answer extended it and drew no answer of its own
+    // Every read that passed a queued answer extended it and drew no answer of its own.
+    // A read that reached stop 0 before the store is answered from the tags first.
     for (int unsigned index = 0; index < lines; index++) begin
       event_t answer;
       int sends = sends_since(holder, addr[index], start, answer);
@@ -1660,8 +1661,11 @@ module tst_tb_test #(
       for (int unsigned other = 0; other < lines; other++) begin
         if (getm_at[other] < getm_at[index]) rank++;
       end
-      if (sends != 1 || answer.kind != EV_DATA || !answer.prio ||
-          answer.dest != storer[index]) begin
+      if (sends == 2 && gets_at[index] != 0 && gets_at[index] < getm_at[index] &&
+          answer.kind == EV_DATA && !answer.prio && answer.tokens == 1 && answer.dest == reader) begin
+        sends = sends_since(holder, addr[index], answer.cycle + 1, answer);
+      end
+      if (sends != 1 || answer.kind != EV_DATA || !answer.prio || answer.dest != storer[index]) begin
         env::fail($sformatf(
                   "open overflow: line %h: %0d messages from stop 0, expected one with P to stop %0d",
                   addr[index], sends, storer[index]));
@@ -1725,13 +1729,18 @@ module tst_tb_test #(
         string order;
         string kind_name;
         string copy_note;
+        string copy_tag;
         bit built;
 
         // Stop 0 keeps P and 15 tokens, stop 3 one
         kind_name = "read";
         if (write) kind_name = "write";
         copy_note = "";
-        if (l1_copy) copy_note = ", L1 copy";
+        copy_tag = "";
+        if (l1_copy) begin
+          copy_note = ", L1 copy";
+          copy_tag  = "+L1";
+        end
         own_line(holder, addr, l1_copy);
         run(agent_at(other), OP_LOAD, addr, result);
         for (int unsigned way = 1; way < CFG.WAYS; way++) begin
@@ -1777,7 +1786,7 @@ module tst_tb_test #(
           if (!write) begin
             windows++;
             window_offsets = {
-              window_offsets, $sformatf(" %0d%s/%0d", home_stop(addr), copy_note, offset)
+              window_offsets, $sformatf(" %0d%s/%0d", home_stop(addr), copy_tag, offset)
             };
             env::count_cover("COLLECT victim answered before it left");
           end
@@ -1819,7 +1828,7 @@ module tst_tb_test #(
       end
     end
     $display(
-        "victim collect race: the read met the unsent victim entry at home/offset%s (%0d), %0d rounds not built",
+        "victim collect race: the read met the unsent victim entry at home/offset%s (%0d; +L1 with an L1 copy), %0d rounds not built",
         window_offsets, windows, skipped);
     if (windows == 0) begin
       env::fail("victim collect race: no offset met the victim entry before its COLLECT");
