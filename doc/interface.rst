@@ -48,7 +48,8 @@ Parameters
      - L2 geometry (64-byte lines)
    * - ``MSHRS``, ``MERGES``
      - 16, 4
-     - outstanding misses, and core requests per MSHR
+     - outstanding misses, and core requests one MSHR holds (the one that
+       allocated it included)
    * - ``VICTIMS``
      - 8
      - victim buffer entries
@@ -171,9 +172,13 @@ for a write) answers with its first beat on ``core_rsp`` 8 cycles after the
 request was accepted, when ``core_rsp_ready_i`` is high and no bank conflict
 or snoop update is in the way. Misses, and hits without enough tokens, are
 answered when the miss completes on the ring. Up to ``MSHRS`` lines can miss
-at once; further requests for a line that already has a miss outstanding
-merge into it (up to ``MERGES`` per line) and are answered in acceptance
-order. When no MSHR or merge slot is free, ``core_req_ready_o`` is low.
+at once. Further requests for a line that already has a miss outstanding
+merge into its MSHR and are answered in acceptance order. An MSHR holds
+``MERGES`` requests, the one that allocated it included. When no MSHR is
+free, ``core_req_ready_o`` is low. It is also low while the offered request's
+line has an MSHR for which ``MERGES`` requests have been accepted. It then
+stays low until that MSHR is released, a few cycles after its last answer,
+and requests already accepted for other lines are served meanwhile.
 
 Responses to different lines are in no fixed order. Responses to one line are
 in acceptance order.

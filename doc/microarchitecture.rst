@@ -233,6 +233,19 @@ stop inject that COLLECT. A request that passes in between is answered from
 the entry, and the holder note it sends leaves the COLLECT with no tokens, so
 the MSHR drops it instead of injecting it.
 
+Merged requests
+---------------
+
+The core port counts, for every MSHR, the requests it has accepted for the
+MSHR's line since the allocation, and holds ``core_req_ready_o`` low for that
+line once the count reaches ``MERGES``. The count starts from the buffered
+requests for the line when the MSHR first shows in its view. The core port
+therefore relies on a new allocation showing in the view in the next cycle,
+and on an entry's view staying invalid for at least one cycle before the entry
+is allocated again. The view's ``full`` bit is set once the entry has taken
+``MERGES`` requests, and assertions check that no buffered request waits for a
+full MSHR.
+
 Timing contracts between units
 ------------------------------
 

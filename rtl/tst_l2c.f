@@ -21,6 +21,7 @@ rtl/data/tst_data_array.sv
 rtl/mshr/tst_mshr_arbiter.sv
 rtl/mshr/tst_mshr_entry.sv
 rtl/mshr/tst_mshr_file.sv
+rtl/core/tst_core_merge_limit.sv
 rtl/core/tst_core_hit_pipe.sv
 rtl/core/tst_core_probe.sv
 rtl/core/tst_core_rsp.sv

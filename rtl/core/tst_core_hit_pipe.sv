@@ -217,10 +217,37 @@ module tst_core_hit_pipe #(
   end
 
   // Request buffer and acceptance
+  logic merge_hold;
+  logic [REQ_ENTRIES-1:0] buffer_live;
+  line_addr_t [REQ_ENTRIES-1:0] buffer_addr;
+
   assign count = tail_q - head_q;
-  assign core_req_ready_o = ready_en_q && active_i && !wb_lookup_valid_i &&
+  assign core_req_ready_o = ready_en_q && active_i && !wb_lookup_valid_i && !merge_hold &&
       (32'(count) < REQ_ENTRIES) && (32'(count) + 32'(hit_inflight_i) < HIT_CREDITS);
   assign accept = core_req_valid_i && core_req_ready_o;
+
+  always_comb begin
+    for (int e = 0; e < REQ_ENTRIES; e++) begin
+      buffer_live[e] = 32'(PtrBits'(PtrBits'(e) - head_q[PtrBits-1:0])) < 32'(count);
+      buffer_addr[e] = buffer_q[e].addr;
+    end
+  end
+
+  tst_core_merge_limit #(
+    .CFG        (CFG),
+    .REQ_ENTRIES(REQ_ENTRIES)
+  ) u_merge_limit (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .mshr_view_i   (mshr_view_i),
+    .offer_addr_i  (core_req_i.addr),
+    .accept_i      (accept),
+    .hold_o        (merge_hold),
+    .buffer_valid_i(buffer_live),
+    .buffer_addr_i (buffer_addr),
+    .alloc_i       (alloc_valid_o && alloc_ready_i),
+    .alloc_addr_i  (alloc_o.addr)
+  );
 
   always_ff @(posedge clk_i) begin
     if (accept) begin

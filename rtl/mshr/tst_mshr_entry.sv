@@ -657,6 +657,7 @@ module tst_mshr_entry #(
     view_d.take_copy = view_d.take_prio && gets_d && back_d && !(buf_valid_d || arr_valid_d);
     view_d.mergeable = phase_d inside {PHASE_INJECT, PHASE_COLLECT, PHASE_RESPOND} &&
         kind_d != REQ_COLLECT && 32'(accepted_d) < Merges;
+    view_d.full = phase_d != PHASE_IDLE && kind_d != REQ_COLLECT && 32'(accepted_d) >= Merges;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -743,6 +744,10 @@ module tst_mshr_entry #(
   a_merge_when_mergeable :
   assert property (@(posedge clk_i) disable iff (!rst_ni) merge_i |-> view_q.mergeable)
   else $error("tst_mshr_entry: merge into an entry that is not mergeable");
+  a_merge_not_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    merge_i |-> 32'(accepted_q) < Merges && !view_q.full)
+  else $error("tst_mshr_entry: merge into an entry that holds %0d requests", accepted_q);
   a_alloc_when_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> free_o)
   else $error("tst_mshr_entry: allocation of a busy entry");

@@ -277,7 +277,8 @@ package tst_pkg;
     return addr[QueuedGroupBits:1];
   endfunction
 
-  // MSHR state seen by the stop, the snoop engine and the core port
+  // MSHR state seen by the stop, the snoop engine and the core port. The full
+  // bit is set once a miss has taken MERGES core requests.
   typedef struct packed {
     logic valid;
     logic outstanding;
@@ -288,6 +289,7 @@ package tst_pkg;
     logic take_prio;
     logic take_copy;
     logic mergeable;
+    logic full;
   } mshr_view_t;
 
   typedef enum logic [1:0] {

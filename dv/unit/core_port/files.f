@@ -1,4 +1,5 @@
 rtl/pkg/tst_pkg.sv
+rtl/core/tst_core_merge_limit.sv
 rtl/core/tst_core_hit_pipe.sv
 rtl/core/tst_core_rsp.sv
 rtl/core/tst_core_wb.sv

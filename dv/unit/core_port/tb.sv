@@ -322,6 +322,7 @@ module tb;
     bit probe_after;
     line_data_t data;
     bit probing;
+    longint unsigned freed;
   } mshr_model_t;
 
   mshr_model_t mshr[Mshrs];
@@ -1290,7 +1291,7 @@ module tb;
 
     if (alloc_fire) begin
       m = -1;
-      for (int i = Mshrs - 1; i >= 0; i--) if (!mshr[i].valid) m = i;
+      for (int i = Mshrs - 1; i >= 0; i--) if (!mshr[i].valid && mshr[i].freed != cycle) m = i;
       if (m < 0) begin
         fail("allocation taken with no MSHR free");
       end else begin
@@ -1341,6 +1342,7 @@ module tb;
             mshr[m].probing = 1'b1;
           end else begin
             mshr[m].valid = 1'b0;
+            mshr[m].freed = cycle;
           end
         end
       end
@@ -1418,6 +1420,8 @@ module tb;
       mshr_view_i[i].take_prio <= 1'b0;
       mshr_view_i[i].take_copy <= 1'b0;
       mshr_view_i[i].mergeable <= mshr_mergeable(i);
+      mshr_view_i[i].full <= mshr[i].valid && mshr[i].kind != ALLOC_COLLECT &&
+          mshr[i].count >= Merges;
     end
   endtask
 
@@ -1548,6 +1552,7 @@ module tb;
           victim_model[victim_of(item.req.addr)].probe_done = 1'b1;
         end
         if (p == int'(PROBER_MSHR) && mshr_of(item.req.addr) >= 0) begin
+          mshr[mshr_of(item.req.addr)].freed = cycle;
           mshr[mshr_of(item.req.addr)].valid = 1'b0;
         end
         if (item.done_leave && item.req.kind == PROBE_INVALIDATE && tag_mem[set_of(
