@@ -183,6 +183,23 @@ and requests already accepted for other lines are served meanwhile.
 Responses to different lines are in no fixed order. Responses to one line are
 in acceptance order.
 
+The kind of a request matches what the L1 holds when it first offers the
+request. While the request waits to be accepted or answered, the answer to an
+earlier request for its line may change that. In particular, the L1 can be
+granted the line unique and write it while more of its requests for that line
+wait. When an answer for a line grants unique, every request for that line
+that the L1 offered before that answer's last beat was accepted is answered
+only after a probe: the L2 sends ``PROBE_INVALIDATE`` for the line, waits for
+the L1's answer, writes a dirty answer into the line and then answers. No
+probe is needed when the L1 has written the line back in between, or when
+another probe has collected the copy. The rule covers the answers of one MSHR
+and a later request that would otherwise hit, which is then answered like a
+miss. For example, the L1 sends a
+read-unique and then a read-shared for a line that three other agents share.
+The read-unique is granted unique, the L1 performs its store, the probe brings
+the stored line back, and the read-shared is answered with it. An upgrade
+answered after such a probe carries data, as the table above says.
+
 Writebacks
 ----------
 

@@ -246,6 +246,18 @@ is allocated again. The view's ``full`` bit is set once the entry has taken
 ``MERGES`` requests, and assertions check that no buffered request waits for a
 full MSHR.
 
+An MSHR keeps the L1-unique bit of its line. While that bit is set and a
+request is queued, the entry sends ``PROBE_INVALIDATE`` on the probe path it
+also uses before a hand-on, and answers only after the done pulse. The hit
+pipeline marks a request as behind when, in some cycle of its offer, an
+earlier request for its line was still in the request buffer, in an MSHR or on
+its way to the L1 in the response path. A behind request that hits a line whose
+L1-unique bit is set is not answered by the hit path but allocates an MSHR.
+That MSHR already holds the tokens its request needs, so it sends nothing on
+the ring and goes straight to answering, probe first. Such a request is
+counted as a miss. A request that is not behind keeps the hit latency even
+when the L1-unique bit is set, because the L1 then has dropped its clean copy.
+
 Timing contracts between units
 ------------------------------
 

@@ -64,6 +64,7 @@ module tst_core_hit_pipe #(
   input  logic                    data_rd_gnt_i,
 
   input  logic                [$clog2(HIT_CREDITS+1)-1:0] hit_inflight_i,
+  input  logic                                            rsp_pending_i,
   output logic                                            hit_valid_o,
   output core_rsp_t                                       hit_rsp_o,
   output tst_pkg::line_addr_t                             hit_addr_o,
@@ -87,16 +88,20 @@ module tst_core_hit_pipe #(
     ACT_MERGE = 2'd3
   } action_e;
 
+  // A request is behind when an earlier one of its line had not reached the
+  // L1 while it was offered
   typedef struct packed {
     logic valid;
     logic lookup_only;
     logic killed;
+    logic behind;
     core_req_t req;
   } stage1_t;
 
   typedef struct packed {
     logic valid;
     logic lookup_only;
+    logic behind;
     core_req_t req;
     logic mshr_hit;
     mshr_idx_t mshr_idx;
@@ -207,6 +212,7 @@ module tst_core_hit_pipe #(
   req_ptr_t issue_base;
   logic have_unissued;
   core_req_t issue_req;
+  logic issue_behind;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -218,8 +224,13 @@ module tst_core_hit_pipe #(
 
   // Request buffer and acceptance
   logic merge_hold;
+  logic offer_mshr;
+  logic offer_behind;
+  logic offer_behind_q;
   logic [REQ_ENTRIES-1:0] buffer_live;
+  logic [REQ_ENTRIES-1:0] buffer_match;
   line_addr_t [REQ_ENTRIES-1:0] buffer_addr;
+  logic [REQ_ENTRIES-1:0] behind_q;
 
   assign count = tail_q - head_q;
   assign core_req_ready_o = ready_en_q && active_i && !wb_lookup_valid_i && !merge_hold &&
@@ -228,8 +239,21 @@ module tst_core_hit_pipe #(
 
   always_comb begin
     for (int e = 0; e < REQ_ENTRIES; e++) begin
-      buffer_live[e] = 32'(PtrBits'(PtrBits'(e) - head_q[PtrBits-1:0])) < 32'(count);
-      buffer_addr[e] = buffer_q[e].addr;
+      buffer_live[e]  = 32'(PtrBits'(PtrBits'(e) - head_q[PtrBits-1:0])) < 32'(count);
+      buffer_addr[e]  = buffer_q[e].addr;
+      buffer_match[e] = buffer_live[e] && buffer_q[e].addr == core_req_i.addr;
+    end
+  end
+
+  // An offer that waits stays behind once it was, because the L1 cannot take
+  // it back when the earlier answer reaches it
+  assign offer_behind = offer_behind_q || rsp_pending_i || offer_mshr || (|buffer_match);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_behind_q <= 1'b0;
+    end else begin
+      offer_behind_q <= core_req_valid_i && !accept && offer_behind;
     end
   end
 
@@ -243,6 +267,7 @@ module tst_core_hit_pipe #(
     .offer_addr_i  (core_req_i.addr),
     .accept_i      (accept),
     .hold_o        (merge_hold),
+    .mshr_match_o  (offer_mshr),
     .buffer_valid_i(buffer_live),
     .buffer_addr_i (buffer_addr),
     .alloc_i       (alloc_valid_o && alloc_ready_i),
@@ -252,6 +277,7 @@ module tst_core_hit_pipe #(
   always_ff @(posedge clk_i) begin
     if (accept) begin
       buffer_q[tail_q[PtrBits-1:0]] <= core_req_i;
+      behind_q[tail_q[PtrBits-1:0]] <= offer_behind;
     end
   end
 
@@ -262,6 +288,7 @@ module tst_core_hit_pipe #(
   assign issue_base = squash ? head_q : issue_q;
   assign have_unissued = (issue_base != tail_q);
   assign issue_req = have_unissued ? buffer_q[issue_base[PtrBits-1:0]] : core_req_i;
+  assign issue_behind = have_unissued ? behind_q[issue_base[PtrBits-1:0]] : offer_behind;
   assign load_wb = s1_free && wb_lookup_valid_i;
   assign load_req = s1_free && !wb_lookup_valid_i && (have_unissued || accept);
   assign wb_lookup_ready_o = load_wb;
@@ -289,6 +316,7 @@ module tst_core_hit_pipe #(
       s1_q.valid <= load_wb || load_req;
       s1_q.lookup_only <= load_wb;
       s1_q.killed <= 1'b0;
+      s1_q.behind <= !load_wb && issue_behind;
       s1_q.req <= issue_req;
       if (load_wb) begin
         s1_q.req.addr <= wb_lookup_addr_i;
@@ -306,6 +334,7 @@ module tst_core_hit_pipe #(
     s2_d = '0;
     s2_d.valid = s1_q.valid && tag_rd_ready_i && !s1_q.killed && !(squash && !s1_q.lookup_only);
     s2_d.lookup_only = s1_q.lookup_only;
+    s2_d.behind = s1_q.behind;
     s2_d.req = s1_q.req;
     for (int m = 0; m < CFG.MSHRS; m++) begin
       if (mshr_view_i[m].valid) begin
@@ -439,6 +468,12 @@ module tst_core_hit_pipe #(
         end
       endcase
       s3_d.data_in_array = 1'b1;
+      // An earlier answer may have granted the L1 unique after this request
+      // was sent, and the L1 may have written the line since. An MSHR then
+      // collects that copy with a probe before answering.
+      if (hit_state.l1_unique && s2_q.behind) begin
+        s3_d.action = ACT_MISS;
+      end
     end else if (victim_found) begin
       s3_d.action = ACT_MISS;
       s3_d.way = victim_way;

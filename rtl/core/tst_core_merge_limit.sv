@@ -16,6 +16,7 @@ module tst_core_merge_limit #(
   input  tst_pkg::line_addr_t offer_addr_i,
   input  logic                accept_i,
   output logic                hold_o,
+  output logic                mshr_match_o,
 
   // buffered requests, allocation from the head
   input logic                [REQ_ENTRIES-1:0] buffer_valid_i,
@@ -63,6 +64,7 @@ module tst_core_merge_limit #(
   end
 
   assign hold_o = |(offer_match & at_limit);
+  assign mshr_match_o = |offer_match;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -110,6 +110,7 @@ module tst_core_port #(
   busy_line_t stage3_line;
 
   logic [CreditBits-1:0] hit_inflight;
+  logic rsp_pending;
   logic hit_valid;
   core_rsp_t hit_rsp;
   line_addr_t hit_addr;
@@ -189,6 +190,7 @@ module tst_core_port #(
     .data_rd_o        (data_rd_o),
     .data_rd_gnt_i    (data_rd_gnt_i),
     .hit_inflight_i   (hit_inflight),
+    .rsp_pending_i    (rsp_pending),
     .hit_valid_o      (hit_valid),
     .hit_rsp_o        (hit_rsp),
     .hit_addr_o       (hit_addr),
@@ -216,6 +218,8 @@ module tst_core_port #(
     .hit_inflight_o  (hit_inflight),
     .check_addr_i    (check_addr),
     .conflict_o      (rsp_conflict),
+    .offer_addr_i    (core_req_i.addr),
+    .offer_pending_o (rsp_pending),
     .hold_valid_i    (probe_valid_o),
     .hold_addr_i     (probe_o.addr)
   );

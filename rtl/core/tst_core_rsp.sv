@@ -34,6 +34,8 @@ module tst_core_rsp #(
 
   input  tst_pkg::line_addr_t check_addr_i,
   output logic                conflict_o,
+  input  tst_pkg::line_addr_t offer_addr_i,
+  output logic                offer_pending_o,
   input  logic                hold_valid_i,
   input  tst_pkg::line_addr_t hold_addr_i
 );
@@ -252,17 +254,23 @@ module tst_core_rsp #(
   end
 
   // A response of this line is between the hit decision and the L1
-  always_comb begin
-    conflict_o = (out_valid_q && out_addr_q == check_addr_i) ||
-        (mshr_active_q && mshr_addr_q == check_addr_i) ||
-        (mshr_rsp_valid_i && mshr_rsp_addr_i == check_addr_i) ||
-        (line_meta_q.valid && line_meta_q.addr == check_addr_i);
+  function automatic logic line_on_way(line_addr_t addr);
+    logic found;
+    found = (out_valid_q && out_addr_q == addr) || (mshr_active_q && mshr_addr_q == addr) ||
+        (mshr_rsp_valid_i && mshr_rsp_addr_i == addr) ||
+        (line_meta_q.valid && line_meta_q.addr == addr);
     for (int i = 0; i < Latency; i++) begin
-      conflict_o |= meta_q[i].valid && meta_q[i].addr == check_addr_i;
+      found |= meta_q[i].valid && meta_q[i].addr == addr;
     end
     for (int i = 0; i < HIT_ENTRIES; i++) begin
-      conflict_o |= buffer_valid_q[i] && buffer_q[i].addr == check_addr_i;
+      found |= buffer_valid_q[i] && buffer_q[i].addr == addr;
     end
+    return found;
+  endfunction
+
+  always_comb begin
+    conflict_o = line_on_way(check_addr_i);
+    offer_pending_o = line_on_way(offer_addr_i);
   end
 
 `ifndef SYNTHESIS

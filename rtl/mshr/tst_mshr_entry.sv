@@ -1,8 +1,9 @@
 // One MSHR. It injects its request, gathers tokens, P and data from the takes
 // the stop delivers, records the requests that pass while it is outstanding,
-// and once complete answers the queued L1 requests in order. It then probes
-// the L1 as far as the tokens it keeps demand and hands the line on, or goes
-// on as a GETM when a queued write needs all 16 tokens.
+// and once complete answers the queued L1 requests in order, probing the L1
+// first whenever it may hold the line unique. It then probes the L1 as far as
+// the tokens it keeps demand and hands the line on, or goes on as a GETM when
+// a queued write needs all 16 tokens.
 module tst_mshr_entry #(
   parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault
 ) (
@@ -174,6 +175,7 @@ module tst_mshr_entry #(
   logic head_write;
   logic head_ok;
   logic head_data;
+  logic reprobe;
   logic respond_ready;
 
   assign outstanding = phase_q inside {PHASE_COLLECT, PHASE_RESPOND, PHASE_FINISH, PHASE_HANDON};
@@ -203,8 +205,12 @@ module tst_mshr_entry #(
   assign head_write = head_kind != CORE_READ_SHARED;
   assign head_ok = !head_write || tokens_q == AllTokens;
   assign head_data = head_kind != CORE_UPGRADE || !l1_present_q;
-  assign respond_ready = phase_q == PHASE_RESPOND && count_q != '0 && head_ok && !probe_wait_q &&
-      !probe_locked_i;
+
+  // While the L1 may hold the line unique it may have written it, so the next
+  // answer waits for a probe to bring that write back
+  assign reprobe = phase_q == PHASE_RESPOND && count_q != '0 && l1_unique_q;
+  assign respond_ready = phase_q == PHASE_RESPOND && count_q != '0 && head_ok && !reprobe &&
+      !probe_wait_q && !probe_locked_i;
 
   // Requests to the file
   assign inject_req_o = phase_q == PHASE_INJECT && !busy_match && !in_flight_q && !blocked_q &&
@@ -220,9 +226,9 @@ module tst_mshr_entry #(
   assign fill_req_o = buf_fill_q && phase_q inside {PHASE_RESPOND, PHASE_FINISH};
 
   assign probe_req_o = !probe_wait_q &&
-      ((fwd_due && l1_present_q) ||
+      ((fwd_due && l1_present_q) || (reprobe && !buf_fill_q) ||
        (phase_q == PHASE_FINISH && finish_need && !buf_fill_q && !(rearm_q && head_ok)));
-  assign probe_kind_o = (fwd_due || need_inv) ? PROBE_INVALIDATE : PROBE_DOWNGRADE;
+  assign probe_kind_o = (fwd_due || reprobe || need_inv) ? PROBE_INVALIDATE : PROBE_DOWNGRADE;
 
   assign push_req_o = fwd_ready ||
       (handon_ready && (kind_q == REQ_COLLECT || send_all || keep_part));
@@ -414,9 +420,15 @@ module tst_mshr_entry #(
   // Next state
   alloc_kind_e alloc_kind;
   logic alloc_held;
+  logic alloc_complete;
 
   assign alloc_kind = alloc_data_i.kind;
   assign alloc_held = alloc_data_i.data_in_array || alloc_kind == ALLOC_COLLECT;
+
+  // A line already held with the tokens its request needs
+  assign alloc_complete = alloc_data_i.data_in_array && alloc_data_i.state.tokens != '0 &&
+      (alloc_kind == ALLOC_GETS ||
+       (alloc_kind == ALLOC_GETM && alloc_data_i.state.tokens == AllTokens));
 
   always_comb begin
     phase_d      = phase_q;
@@ -553,6 +565,10 @@ module tst_mshr_entry #(
             kinds_d[0] = alloc_data_i.core_kind;
             count_d = count_t'(1);
             accepted_d = count_t'(1);
+          end
+          // it sends no request and answers after probing the L1
+          if (alloc_complete) begin
+            phase_d = PHASE_RESPOND;
           end
         end
       end
@@ -748,6 +764,9 @@ module tst_mshr_entry #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     merge_i |-> 32'(accepted_q) < Merges && !view_q.full)
   else $error("tst_mshr_entry: merge into an entry that holds %0d requests", accepted_q);
+  a_no_answer_to_unique :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_done_i |-> !l1_unique_q)
+  else $error("tst_mshr_entry: answer while the L1 may hold the line unique");
   a_alloc_when_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> free_o)
   else $error("tst_mshr_entry: allocation of a busy entry");

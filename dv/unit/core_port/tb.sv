@@ -320,6 +320,7 @@ module tb;
     int unsigned sent;
     int unsigned beat;
     bit probe_after;
+    bit probe_first;
     line_data_t data;
     bit probing;
     longint unsigned freed;
@@ -451,6 +452,7 @@ module tb;
     core_req_kind_e kind;
     line_addr_t addr;
     longint unsigned accepted;
+    bit behind;
     bit committed;
     bit is_hit;
     grant_e hit_grant;
@@ -601,6 +603,8 @@ module tb;
     end
   end
 
+  bit offer_behind;
+
   task automatic cycle_step();
     bit req_fire;
     bit wb_fire;
@@ -658,6 +662,14 @@ module tb;
 
     // Data read: sampled in the cycle after the grant, seen DataReadLatency after it
     data_read_model(grant_fire);
+
+    // A request is behind one of its line that has not fully reached the L1
+    if (req_fire) begin
+      offer_behind = 1'b0;
+      for (int i = 0; i < MaxIds; i++) begin
+        if (requests[i].valid && requests[i].addr == core_req_i.addr) offer_behind = 1'b1;
+      end
+    end
 
     // Commits of the hit pipeline
     if (events_o.hit) check_hit(upd_fire, grant_fire);
@@ -840,6 +852,10 @@ module tb;
       return;
     end
     entry = tag_mem[set_of(tag_upd_o.addr)][way];
+    if (entry.state.l1_unique && requests[id].behind) begin
+      fail($sformatf("hit on line %h, which an earlier answer may have made unique in the L1",
+                     tag_upd_o.addr));
+    end
     has_data = 1'b1;
     case (requests[id].kind)
       CORE_READ_SHARED: begin
@@ -916,9 +932,11 @@ module tb;
     if (alloc_o.kind != kind) fail("allocation of the wrong kind");
     way = find_present(addr);
     if (way >= 0) begin
-      if (requests[id].kind == CORE_READ_SHARED || tag_mem[set_of(
+      if ((requests[id].kind == CORE_READ_SHARED || tag_mem[set_of(
               addr
-          )][way].state.tokens == 16) begin
+          )][way].state.tokens == 16) && !tag_mem[set_of(
+              addr
+          )][way].state.l1_unique) begin
         fail("allocation for a line that hits");
       end
       if (int'(alloc_o.way) != way || !alloc_o.data_in_array || alloc_o.state != tag_mem[set_of(
@@ -1241,6 +1259,7 @@ module tb;
       requests[id].kind = req_shown.kind;
       requests[id].addr = req_shown.addr;
       requests[id].accepted = cycle;
+      requests[id].behind = offer_behind;
       requests[id].committed = 1'b0;
       requests[id].is_hit = 1'b0;
       requests[id].beats = 0;
@@ -1311,6 +1330,11 @@ module tb;
         mshr[m].beat = 0;
         mshr[m].probe_after = mshr_probes && chance(30);
         mshr[m].probing = 1'b0;
+        // the L1 may hold the line unique, so the MSHR collects it before answering
+        mshr[m].probe_first = alloc_o.data_in_array && alloc_o.state.l1_unique;
+        if (mshr[m].probe_first) begin
+          ask_probe(PROBER_MSHR, alloc_o.addr, alloc_o.way, PROBE_INVALIDATE, 1'b0);
+        end
       end
     end
 
@@ -1349,7 +1373,7 @@ module tb;
     end
 
     for (int i = 0; i < Mshrs; i++) begin
-      if (mshr[i].valid && !mshr[i].installed) begin
+      if (mshr[i].valid && !mshr[i].installed && !mshr[i].probe_first) begin
         if (mshr[i].delay > 0) mshr[i].delay--;
         if (mshr[i].delay == 0 && !(mshr[i].has_victim && !victim_ready_for_fill(
                 mshr[i].victim, mshr[i].addr
@@ -1552,8 +1576,12 @@ module tb;
           victim_model[victim_of(item.req.addr)].probe_done = 1'b1;
         end
         if (p == int'(PROBER_MSHR) && mshr_of(item.req.addr) >= 0) begin
-          mshr[mshr_of(item.req.addr)].freed = cycle;
-          mshr[mshr_of(item.req.addr)].valid = 1'b0;
+          if (mshr[mshr_of(item.req.addr)].probe_first) begin
+            mshr[mshr_of(item.req.addr)].probe_first = 1'b0;
+          end else begin
+            mshr[mshr_of(item.req.addr)].freed = cycle;
+            mshr[mshr_of(item.req.addr)].valid = 1'b0;
+          end
         end
         if (item.done_leave && item.req.kind == PROBE_INVALIDATE && tag_mem[set_of(
                 item.req.addr
@@ -1976,13 +2004,14 @@ module tb;
     wait_quiet(1000);
     if (allocs != 1 || merges != 1) fail($sformatf("%0d allocations, %0d merges", allocs, merges));
 
-    // A line whose MSHR takes no merges waits until the MSHR is gone, then hits
+    // A line whose MSHR takes no merges waits until the MSHR is gone. The L1
+    // then holds the line unique, so the read gets an MSHR that probes first.
     mshr_merge_allowed = 1'b0;
     a = pool_line(1, 3);
     send_request(CORE_READ_UNIQUE, a);
     send_request(CORE_READ_SHARED, a);
     wait_quiet(1000);
-    if (allocs != 2 || merges != 1 || hits != 1) begin
+    if (allocs != 3 || merges != 1 || hits != 0) begin
       fail($sformatf("held request: %0d allocations, %0d merges, %0d hits", allocs, merges, hits));
     end
   endtask
@@ -2132,6 +2161,7 @@ module tb;
     mshr[m].sent = 0;
     mshr[m].beat = 0;
     mshr[m].probe_after = 1'b0;
+    mshr[m].probe_first = 1'b0;
     mshr[m].probing = 1'b0;
     install_line(b, 3, make_state(16, 1'b1, 1'b1, 1'b1), golden_of(b));
     give_l1(b, L1_UNIQUE, 1'b0, golden_of(b));

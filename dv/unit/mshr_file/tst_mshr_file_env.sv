@@ -162,6 +162,7 @@ module tst_mshr_file_env #(
   int          n_take;
   int          n_copy;
   int          n_rearm;
+  int          n_reprobe;
   int          n_abandon;
 
   function automatic bit chance(int percent);
@@ -340,6 +341,12 @@ module tst_mshr_file_env #(
     if (e_prio[l] && e_tokens[l] == AllTokens) return KeptTokens;
     if (e_prio[l]) return 0;
     return e_tokens[l];
+  endfunction
+
+  // The next answer waits until a probe has collected a unique L1 copy
+  function automatic bit answer_waits(int l);
+    return e_valid[l] && e_out[l] && e_complete[l] && e_queue[l].size() != 0 && !head_blocked(l) &&
+        l1_unique[l];
   endfunction
 
   function automatic bit forward_due(int l);
@@ -608,11 +615,11 @@ module tst_mshr_file_env #(
       end
     end
 
-    // The L1 stores to lines it holds unique with nothing owed to it
+    // The L1 stores to lines it holds unique, also while more answers are owed
     if (random_on && chance(p_store)) begin
       int l;
       l = int'($urandom % NumLines);
-      if (l1_unique[l] && (!e_valid[l] || e_queue[l].size() == 0) && !(rsp_active && rsp_line == l)) begin
+      if (l1_unique[l] && !(rsp_active && rsp_line == l)) begin
         cur[l] = new_value();
         l1_dirty[l] = 1'b1;
         note(l, $sformatf("L1 store %h", cur[l][31:0]));
@@ -1004,7 +1011,7 @@ module tst_mshr_file_env #(
                   l, head.kind
               ) || rsp.has_data != data || e_probe_wait[l] || head_blocked(
                   l
-              )) begin
+              ) || l1_unique[l]) begin
             fail($sformatf(
                  "line %0d response id %0d grant %0d data %0d, expected %0d %0d %0d",
                  l,
@@ -1048,6 +1055,9 @@ module tst_mshr_file_env #(
         if (l >= 0 && e_valid[l] && !e_probe_wait[l] && probe.way == l_way[l]) begin
           if (forward_due(l) && l1_present[l]) begin
             ok = probe.kind == PROBE_INVALIDATE;
+          end else if (answer_waits(l)) begin
+            ok = !e_need_fill[l] && !(rsp_active && rsp_line == l) &&
+                probe.kind == PROBE_INVALIDATE;
           end else if (in_tail(l) && !e_need_fill[l] && !(rsp_active && rsp_line == l)) begin
             if (kept_tokens(l) == 0) begin
               ok = l1_present[l] && probe.kind == PROBE_INVALIDATE;
@@ -1445,6 +1455,7 @@ module tst_mshr_file_env #(
     if (probe_valid && probe_ready) begin
       int l;
       l = line_of(probe.addr);
+      if (l >= 0 && answer_waits(l)) n_reprobe++;
       probe_active = 1'b0;
       probe_q_line.push_back(l);
       probe_q_kind.push_back(probe.kind);
@@ -1577,6 +1588,15 @@ module tst_mshr_file_env #(
       e_queue[l].delete();
       e_queue[l].push_back('{id: alloc.core_id, kind: alloc.core_kind});
       e_accepted[l] = 1;
+      // a line held with what the request needs sends no request, and its
+      // tokens move into the entry at once
+      if (c_tokens[l] != 0 && (alloc.kind == ALLOC_GETS || c_tokens[l] == AllTokens)) begin
+        e_out[l] = 1'b1;
+        e_complete[l] = 1'b1;
+        c_tokens[l] = 0;
+        c_prio[l] = 1'b0;
+        c_dirty[l] = 1'b0;
+      end
       e_since[l] = 0;
       note(l, $sformatf("alloc %p", alloc));
       e_fwd_due[l] = 0;
@@ -1886,8 +1906,8 @@ module tst_mshr_file_env #(
              checks, n_alloc, n_merge, n_collect, n_rsp);
     $display("  %0d takes (%0d copies) %0d records %0d holder notes %0d forwards %0d hand-ons",
              n_take, n_copy, n_record, n_holder, n_forward, n_handon);
-    $display("  %0d probes %0d fills %0d loads %0d re-armed %0d abandoned", n_probe, n_fill,
-             n_load, n_rearm, n_abandon);
+    $display("  %0d probes (%0d before an answer) %0d fills %0d loads %0d re-armed %0d abandoned",
+             n_probe, n_reprobe, n_fill, n_load, n_rearm, n_abandon);
     if (checks == 0) begin
       fail("nothing was checked");
     end

@@ -398,6 +398,7 @@ task automatic test_merge();
   core_id_t id2;
   core_id_t ids[4];
   int l;
+  int probes_before;
   quiet();
 
   // A read merges into an entry still collecting every token for a store
@@ -446,6 +447,44 @@ task automatic test_merge();
   end
   send_data(l, 16, 1'b1);
   wait_gone(l);
+
+  // After a unique grant the L1 stores, and a read merged behind the grant is
+  // answered with that store once a probe has brought it back
+  l = 16;
+  do_alloc(l, CORE_READ_UNIQUE, id);
+  do_merge(l, CORE_READ_SHARED, id2);
+  wait_out(l);
+  hold_rsp = 1'b1;
+  send_data(l, 16, 1'b1);
+  run_cycles(2);
+  expect_rsp(l, id, GRANT_UNIQUE, 1'b1);
+  expect_rsp(l, id2, read_grant_alone(), 1'b1);
+  expect_tag(l, 16, 1'b1);
+  hold_rsp = 1'b0;
+  for (int i = 0; i < 100 && e_queue[l].size() == 2; i++) one_cycle();
+  cur[l] = new_value();
+  l1_dirty[l] = 1'b1;
+  probes_before = n_reprobe;
+  wait_gone(l);
+  if (n_reprobe != probes_before + 1) fail("merged read answered without a probe after the grant");
+
+  // A later request for a line held with every token while the L1 may hold
+  // it unique sends nothing on the ring and probes before it answers
+  l = 17;
+  do_alloc(l, CORE_READ_UNIQUE, id);
+  wait_out(l);
+  expect_rsp(l, id, GRANT_UNIQUE, 1'b1);
+  expect_tag(l, 16, 1'b1);
+  send_data(l, 16, 1'b1);
+  wait_gone(l);
+  cur[l] = new_value();
+  l1_dirty[l] = 1'b1;
+  probes_before = n_reprobe;
+  do_alloc(l, CORE_READ_SHARED, id2);
+  expect_rsp(l, id2, read_grant_alone(), 1'b1);
+  expect_tag(l, 16, 1'b1);
+  wait_gone(l);
+  if (n_reprobe != probes_before + 1) fail("held line answered without a probe");
   run_cycles(20);
 endtask
 
