@@ -2288,7 +2288,11 @@ module tb;
   task automatic test_reset_mid();
     random_knobs();
     wait_cycles(1500);
-    // Reset with traffic in every unit, then again right away
+    // Reset with traffic in every unit, then again right away. No new traffic
+    // starts during the walk, so that nothing is queued ahead of the first access.
+    rate_req = 0;
+    rate_wb = 0;
+    rate_snoop = 0;
     reset_dut(20);
     hits = 0;
     allocs = 0;
@@ -2298,9 +2302,6 @@ module tb;
     stall_tag_read = 0;
     stall_tag_write = 0;
     stall_grant = 0;
-    rate_req = 0;
-    rate_wb = 0;
-    rate_snoop = 0;
     install_line(pool_line(1, 1), 3, make_state(16, 1'b1, 1'b0, 1'b0), golden_of(pool_line(1, 1)));
     send_request(CORE_READ_SHARED, pool_line(1, 1));
     wait_quiet(200);
