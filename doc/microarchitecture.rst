@@ -307,7 +307,8 @@ L1-unique bit is set is not answered by the hit path but allocates an MSHR.
 That MSHR already holds the tokens its request needs, so it sends nothing on
 the ring and goes straight to answering, probe first. Such a request is
 counted as a miss. A request that is not behind keeps the hit latency even
-when the L1-unique bit is set, because the L1 then has dropped its clean copy.
+when the L1-unique bit is set, because by the interface rules the L1 then has
+dropped its clean copy.
 
 Timing contracts between units
 ------------------------------
