@@ -48,7 +48,8 @@ Parameters
      - L2 geometry (64-byte lines)
    * - ``MSHRS``, ``MERGES``
      - 16, 4
-     - outstanding misses, and core requests per MSHR
+     - outstanding misses, and core requests one MSHR holds (the one that
+       allocated it included)
    * - ``VICTIMS``
      - 8
      - victim buffer entries
@@ -175,12 +176,33 @@ every earlier request of the L1 has been decided (requests are decided in
 acceptance order) and that no fill or eviction of this agent is being written
 to the same tag bank at that time. Misses, and hits without enough tokens, are
 answered when the miss completes on the ring. Up to ``MSHRS`` lines can miss
-at once; further requests for a line that already has a miss outstanding
-merge into it (up to ``MERGES`` per line) and are answered in acceptance
-order. When no MSHR or merge slot is free, ``core_req_ready_o`` is low.
+at once. Further requests for a line that already has a miss outstanding
+merge into its MSHR and are answered in acceptance order. An MSHR holds
+``MERGES`` requests, the one that allocated it included. When no MSHR is
+free, ``core_req_ready_o`` is low. It is also low while the offered request's
+line has an MSHR for which ``MERGES`` requests have been accepted. It then
+stays low until that MSHR is released, a few cycles after its last answer,
+and requests already accepted for other lines are served meanwhile.
 
 Responses to different lines are in no fixed order. Responses to one line are
 in acceptance order.
+
+The kind of a request matches what the L1 holds when it first offers the
+request. While the request waits to be accepted or answered, the answer to an
+earlier request for its line may change that. In particular, the L1 can be
+granted the line unique and write it while more of its requests for that line
+wait. When an answer for a line grants unique, every request for that line
+that the L1 offered before that answer's last beat was accepted is answered
+only after a probe: the L2 sends ``PROBE_INVALIDATE`` for the line, waits for
+the L1's answer, writes a dirty answer into the line and then answers. No
+probe is needed when the L1 has written the line back in between, or when
+another probe has collected the copy. The rule covers the answers of one MSHR
+and a later request that would otherwise hit, which is then answered like a
+miss. For example, the L1 sends a
+read-unique and then a read-shared for a line that three other agents share.
+The read-unique is granted unique, the L1 performs its store, the probe brings
+the stored line back, and the read-shared is answered with it. An upgrade
+answered after such a probe carries data, as the table above says.
 
 Writebacks
 ----------
