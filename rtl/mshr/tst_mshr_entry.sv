@@ -144,17 +144,21 @@ module tst_mshr_entry #(
 
   mshr_view_t view_q, view_d;
 
-  // Busy line compare
+  // Busy line compare on the registered stages. The file holds back an offer
+  // whose line is in stage 0, which is this cycle's ring input.
   logic busy_match;
+  logic busy_any;
 
   always_comb begin
     busy_match = 1'b0;
-    for (int s = 0; s < SnoopStages; s++) begin
+    for (int s = 1; s < SnoopStages; s++) begin
       if (busy_i[s].valid && busy_i[s].addr == addr_q) begin
         busy_match = 1'b1;
       end
     end
   end
+
+  assign busy_any = busy_match || (busy_i[0].valid && busy_i[0].addr == addr_q);
 
   // Decisions on the registered state
   stop_id_t home;
@@ -574,7 +578,7 @@ module tst_mshr_entry #(
           phase_d = PHASE_COLLECT;
           in_flight_d = 1'b1;
           back_d = 1'b0;
-        end else if (kind_q == REQ_COLLECT && tokens_q == '0 && !busy_match) begin
+        end else if (kind_q == REQ_COLLECT && tokens_q == '0 && !busy_any) begin
           // the victim answered a request with everything, nothing is left to collect
           phase_d = PHASE_IDLE;
         end

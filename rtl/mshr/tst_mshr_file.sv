@@ -315,11 +315,18 @@ module tst_mshr_file #(
   // ---------------------------------------------------------------------------
   // Request injection, per ring
   // ---------------------------------------------------------------------------
+  // Entries see only the registered snoop stages. Snoop stage 0 is this
+  // cycle's ring input, so it is compared once, with the winner of each port.
+  function automatic logic in_stage0(busy_line_t stage0, line_addr_t addr);
+    return stage0.valid && stage0.addr == addr;
+  endfunction
+
   logic [Rings-1:0] inject_valid;
   entry_idx_t [Rings-1:0] inject_idx;
 
   for (genvar r = 0; r < Rings; r++) begin : g_inject
     entry_mask_t req;
+    logic pick_valid;
     logic valid;
     entry_idx_t idx;
 
@@ -335,10 +342,11 @@ module tst_mshr_file #(
       .rst_ni   (rst_ni),
       .req_i    (req),
       .advance_i(valid && req_inject_ready_i[r]),
-      .valid_o  (valid),
+      .valid_o  (pick_valid),
       .idx_o    (idx)
     );
 
+    assign valid = pick_valid && !in_stage0(busy_i[r][0], addr_of[idx]);
     assign req_inject_valid_o[r] = valid;
 
     always_comb begin
@@ -407,12 +415,14 @@ module tst_mshr_file #(
 
     assign handon_here[r] = tag_valid && tag_push && 32'(tag_ring) == r;
     assign out_idx[r] = handon_here[r] ? tag_idx : fwd_idx[r];
-    assign out_valid_o[r] = handon_here[r] ? tag_upd_ready_i : fwd_valid[r];
     assign out_o[r] = push_desc[out_idx[r]];
+    assign out_valid_o[r] = (handon_here[r] ? tag_upd_ready_i : fwd_valid[r]) &&
+        !in_stage0(busy_i[r][0], out_o[r].addr);
     assign out_fire[r] = out_valid_o[r] && out_ready_i[r];
   end
 
-  assign tag_upd_valid_o = tag_valid && (!tag_push || out_ready_i[tag_ring]);
+  assign tag_upd_valid_o = tag_valid && !in_stage0(busy_i[tag_ring][0], addr_of[tag_idx]) &&
+      (!tag_push || out_ready_i[tag_ring]);
   assign tag_upd_o = tag_desc[tag_idx];
   assign tag_fire = tag_upd_valid_o && tag_upd_ready_i;
 
