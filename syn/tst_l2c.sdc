@@ -14,6 +14,11 @@ set data_inputs [delete_from_list [all_inputs] $clock_port]
 set_input_delay -clock clk -max [expr {0.33 * $clock_period}] $data_inputs
 set_input_delay -clock clk -min 30 $data_inputs
 
+# stop_id_i is a strap, tied at integration and never changed while the clock
+# runs, so no path from it is timed. The ring inputs still carry the stop's
+# take and removal decisions, and those are timed in full.
+set_false_path -from [get_ports stop_id_i*]
+
 # Receivers capture in flops and need the last third of the cycle; the
 # negative minimum is their hold time
 set_output_delay -clock clk -max [expr {0.33 * $clock_period}] [all_outputs]
