@@ -55,6 +55,10 @@ A local request, a local outbound push and a victim or MSHR hand-over for a
 line are all held while a request for that line is in the snoop pipeline. The
 pipeline exports the line of each of its stages (``busy_line_t``, stages 0 to
 3, stage 0 being the request in the stop's input register) for this check.
+The MSHR entries compare their own line with stages 1 to 3 only, which are
+registers, and the MSHR file compares stage 0 once with the line that each of
+its ports offers, so that the ring input does not run through the entries and
+their arbiters.
 
 The core pipeline replays an access whose stage-2 line, or the line of the way
 it chose as a victim, matches a busy line of either ring.
@@ -99,7 +103,7 @@ Channels
      - ring stop
      - MSHR file
      - ``mshr_take_t``, one per subring and ring
-     - none, taken every cycle
+     - registered in the stop, applied in the next cycle
    * - own request back
      - ring stop
      - MSHR file
@@ -237,6 +241,20 @@ outbound queue's ready and the MSHR file's tag write back to the read result.
 Within one cycle a core-side write is older than that cycle's snoop writes, and
 a later snoop write to a way clears the tokens and prio of core-side writes
 still queued for it.
+
+A take leaves the stop through a register, so the MSHR file applies it in the
+cycle after the message arrived. The take decisions of that cycle must already
+see it. The stop therefore decides from the MSHR view with its registered takes
+applied (``view_after_take`` in the package): a take with P makes the requestor
+take everything, and any take with data ends its copying. For example, a
+reader that takes the P message in cycle c takes a token message in cycle c + 1
+whole, although its view shows P only from c + 2. The entry checks each take
+against the same view, kept from the cycle of the decision. Other effects of a
+take wait for the file, and none of them lets the stop take more: an entry that
+freezes for its hand-on in the cycle a take arrives goes back to FINISH, and a
+passive forward is not offered in a cycle with an arriving take. Records come
+from stage 1, so a record that arrives with a take belongs to a request that was
+in stage 0 beside the message, and it counts after the message's requestors.
 
 The MSHR file offers its tag write together with its outbound push so that
 both are accepted in the same cycle, and may withdraw the pair when one side is

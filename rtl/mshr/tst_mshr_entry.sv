@@ -160,6 +160,13 @@ module tst_mshr_entry #(
 
   assign busy_any = busy_match || (busy_i[0].valid && busy_i[0].addr == addr_q);
 
+  // Takes of this cycle, decided by the stop in the last one
+  logic tok_hit;
+  logic data_hit;
+
+  assign tok_hit  = take_tok.valid;
+  assign data_hit = take_data.valid;
+
   // Decisions on the registered state
   stop_id_t home;
   logic outstanding;
@@ -182,15 +189,19 @@ module tst_mshr_entry #(
 
   assign outstanding = phase_q inside {PHASE_COLLECT, PHASE_RESPOND, PHASE_FINISH, PHASE_HANDON};
 
-  // The entry is a requestor from the cycle its request is injected, and takes in that cycle
-  assign taking = outstanding || (phase_q == PHASE_INJECT && inject_done_i);
+  // The stop takes for the entry from the cycle its request is injected, and
+  // the take arrives a cycle later, when the entry is outstanding
+  assign taking = outstanding;
   assign rec_any = rec_fdest_q != stop_id_i;
   assign home = line_home(CFG, addr_q);
 
   // Passive forwarding of a GETM or COLLECT that lacks P
   assign fwd_due = phase_q == PHASE_COLLECT && kind_q != REQ_GETS && !prio_q && rec_store_q &&
       rec_any && tokens_q != '0;
-  assign fwd_ready = fwd_due && !l1_present_q && !probe_wait_q && !probe_locked_i && !busy_match;
+  // A take arriving now changes the tokens and P from the next cycle on, so
+  // the forward is not offered in its cycle
+  assign fwd_ready = fwd_due && !l1_present_q && !probe_wait_q && !probe_locked_i && !busy_match &&
+      !tok_hit && !data_hit;
 
   // What the completed line keeps
   assign send_all = rec_any && (rec_store_q || (prio_q && tokens_q != AllTokens));
@@ -199,8 +210,10 @@ module tst_mshr_entry #(
   assign need_inv = kept_tokens == '0 && l1_present_q;
   assign need_down = !need_inv && kept_tokens != AllTokens && l1_unique_q;
   assign finish_need = kind_q != REQ_COLLECT && (need_inv || need_down);
+  // A take decided in the cycle before the freeze can still arrive in the first
+  // hand-on cycle; it sends the entry back to FINISH
   assign handon_ready = phase_q == PHASE_HANDON && !finish_need && !buf_fill_q &&
-      !(rearm_q && head_ok) && !busy_match;
+      !(rearm_q && head_ok) && !busy_match && !tok_hit && !data_hit;
 
   // Head of the L1 queue
   assign head_kind = kinds_q[head_q];
@@ -277,8 +290,6 @@ module tst_mshr_entry #(
   end
 
   // Takes
-  logic tok_hit;
-  logic data_hit;
   logic tok_whole;
   logic data_whole;
   logic prio_in;
@@ -291,8 +302,6 @@ module tst_mshr_entry #(
   logic overflow;
   logic pushed_all;
 
-  assign tok_hit = take_tok.valid;
-  assign data_hit = take_data.valid;
   assign tok_whole = tok_hit && !take_tok.copy;
   assign data_whole = data_hit && !take_data.copy;
   assign prio_in = (tok_whole && take_tok.prio) || (data_whole && take_data.prio);
@@ -300,7 +309,21 @@ module tst_mshr_entry #(
   assign data_in = data_hit && take_data.has_data && kind_q != REQ_COLLECT && taking;
   assign prio_gained = prio_in && !prio_q && taking;
 
-  // Check a take against the view the stop decided from
+  // Check a take against the view the stop decided from: last cycle's view with
+  // last cycle's takes applied
+  // Only the take flags are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  mshr_view_t seen_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_q <= '0;
+    end else begin
+      seen_q <= view_after_take(view_q, take_tok, take_data);
+    end
+  end
+
   function automatic logic take_ok(logic valid, logic copy, logic has_data, logic prio, logic dirty,
                                    logic to_self, logic take_all, logic take_prio, logic take_copy);
     if (!valid) begin
@@ -326,9 +349,9 @@ module tst_mshr_entry #(
       take_tok.prio,
       take_tok.dirty,
       1'b0,
-      view_q.take_all,
-      view_q.take_prio,
-      view_q.take_copy
+      seen_q.take_all,
+      seen_q.take_prio,
+      seen_q.take_copy
   ) && !(tok_hit && take_tok.has_data);
   assign data_allowed = take_ok(
       data_hit,
@@ -337,9 +360,9 @@ module tst_mshr_entry #(
       take_data.prio,
       take_data.dirty,
       take_data.dest == stop_id_i && take_data.fdest == stop_id_i,
-      view_q.take_all,
-      view_q.take_prio,
-      view_q.take_copy
+      seen_q.take_all,
+      seen_q.take_prio,
+      seen_q.take_copy
   );
 
   // A passive forward sends every token held before this cycle's takes
@@ -379,19 +402,22 @@ module tst_mshr_entry #(
 
   assign data_requestors = data_whole && taking && take_data.dest != home;
 
+  // A take arrives a cycle after its message, together with the records of
+  // requests that were in stage 0 beside it. Those were made in the cycle P was
+  // taken and are kept, and they count after the message's requestors.
   always_comb begin
     // On taking P, earlier records are dropped and only the message's requestors count
     merged_fdest = prio_gained ? stop_id_i : rec_fdest_q;
     merged_store = prio_gained ? 1'b0 : rec_store_q;
-    if (record.valid && outstanding && !prio_gained) begin
-      merged_fdest = further(ring_q, stop_id_i, merged_fdest, record.source);
-      merged_store = merged_store || record.write;
-    end
     if (data_requestors) begin
       merged_fdest = further(ring_q, stop_id_i, merged_fdest, take_data.dest);
       merged_fdest = further(ring_q, stop_id_i, merged_fdest, take_data.fdest);
       merged_store = merged_store ||
           (take_data.store_pending && beyond(ring_q, stop_id_i, merged_fdest));
+    end
+    if (record.valid && outstanding) begin
+      merged_fdest = further(ring_q, stop_id_i, merged_fdest, record.source);
+      merged_store = merged_store || record.write;
     end
   end
 
@@ -614,7 +640,7 @@ module tst_mshr_entry #(
       end
 
       PHASE_HANDON: begin
-        if (finish_need || buf_fill_q || (rearm_q && head_ok)) begin
+        if (finish_need || buf_fill_q || (rearm_q && head_ok) || tok_hit || data_hit) begin
           phase_d = PHASE_FINISH;
         end else if (out_done_i) begin
           if (rearm_q) begin

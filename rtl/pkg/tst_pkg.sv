@@ -316,6 +316,28 @@ package tst_pkg;
     line_data_t data;
   } mshr_take_t;
 
+  // The MSHR file applies a take one cycle after the stop decided it. Until
+  // then the stop decides from the view as this function leaves it, and the
+  // entry checks the take against the same view: P makes a requestor take
+  // everything, and data ends its copying.
+  function automatic mshr_view_t view_after_take(mshr_view_t view, mshr_take_t tok,
+                                                 mshr_take_t data);
+    mshr_view_t seen;
+    logic prio_in;
+    logic data_in;
+    prio_in = (tok.valid && !tok.copy && tok.prio) || (data.valid && !data.copy && data.prio);
+    data_in = (tok.valid && tok.has_data) || (data.valid && data.has_data);
+    seen = view;
+    if (prio_in) begin
+      seen.take_all  = view.take_all || view.take_prio;
+      seen.take_prio = 1'b0;
+    end
+    if (prio_in || data_in) begin
+      seen.take_copy = 1'b0;
+    end
+    return seen;
+  endfunction
+
   // A request seen by an outstanding MSHR
   typedef struct packed {
     logic valid;

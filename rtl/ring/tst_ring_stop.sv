@@ -2,9 +2,11 @@
 // Every message that arrives is judged in its arrival cycle from registered
 // state and this cycle's own request injection, and then either leaves through
 // the output register in the next cycle or is removed into a take, the return
-// buffer, the error capture or, for an own request, the MSHR file. Local
-// messages fill empty or freed slots under home-slot reservation, and a local
-// request also waits while its line is in the snoop pipeline.
+// buffer, the error capture or, for an own request, the MSHR file. Takes reach
+// the MSHR file through a register, and the next cycle's decisions see them
+// through a bypass into the view. Local messages fill empty or freed slots under
+// home-slot reservation, and a local request also waits while its line is in
+// the snoop pipeline.
 module tst_ring_stop #(
   parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
   parameter int unsigned RING = 0,
@@ -148,6 +150,30 @@ module tst_ring_stop #(
   end
 
   // ---------------------------------------------------------------------------
+  // View of the requestors
+  // ---------------------------------------------------------------------------
+  // A take reaches the MSHR file a cycle after its decision, so the view lags
+  // by one take. The decisions read it with the registered takes applied, from
+  // flops only.
+  tst_pkg::mshr_take_t                      take_tok_d;
+  tst_pkg::mshr_take_t                      take_data_d;
+  tst_pkg::mshr_take_t                      take_tok_q;
+  tst_pkg::mshr_take_t                      take_data_q;
+  tst_pkg::mshr_view_t [CFG.MSHRS-1:0] view_seen;
+
+  always_comb begin
+    for (int unsigned e = 0; e < CFG.MSHRS; e++) begin
+      tst_pkg::mshr_take_t tok_here;
+      tst_pkg::mshr_take_t data_here;
+      tok_here = take_tok_q;
+      tok_here.valid = take_tok_q.valid && (32'(take_tok_q.idx) == e);
+      data_here = take_data_q;
+      data_here.valid = take_data_q.valid && (32'(take_data_q.idx) == e);
+      view_seen[e] = tst_pkg::view_after_take(mshr_view_i[e], tok_here, data_here);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Token subring
   // ---------------------------------------------------------------------------
   logic                 tok_take;
@@ -182,7 +208,7 @@ module tst_ring_stop #(
     .stop_id_i    (stop_id_i),
     .enable_i     (act),
     .msg_i        (ring_tok_i),
-    .mshr_view_i  (mshr_view_i),
+    .mshr_view_i  (view_seen),
     .inject_i     (req_fire),
     .inject_addr_i(req_inject_i.addr),
     .take_o       (tok_take),
@@ -227,7 +253,7 @@ module tst_ring_stop #(
     .stop_id_i    (stop_id_i),
     .enable_i     (act),
     .msg_i        (ring_data_i),
-    .mshr_view_i  (mshr_view_i),
+    .mshr_view_i  (view_seen),
     .inject_i     (req_fire),
     .inject_addr_i(req_inject_i.addr),
     .take_o       (data_take),
@@ -265,32 +291,63 @@ module tst_ring_stop #(
   end
 
   // ---------------------------------------------------------------------------
-  // Takes for the MSHR file
+  // Takes for the MSHR file, registered
   // ---------------------------------------------------------------------------
   always_comb begin
-    take_tok_o               = '0;
-    take_tok_o.valid         = tok_take;
-    take_tok_o.idx           = tok_idx;
-    take_tok_o.tokens        = ring_tok_i.tokens;
-    take_tok_o.store_pending = ring_tok_i.store_pending;
-    take_tok_o.fdest         = ring_tok_i.fdest;
-    take_tok_o.dest          = ring_tok_i.dest;
+    take_tok_d               = '0;
+    take_tok_d.valid         = tok_take;
+    take_tok_d.idx           = tok_idx;
+    take_tok_d.tokens        = ring_tok_i.tokens;
+    take_tok_d.store_pending = ring_tok_i.store_pending;
+    take_tok_d.fdest         = ring_tok_i.fdest;
+    take_tok_d.dest          = ring_tok_i.dest;
   end
 
   always_comb begin
-    take_data_o               = '0;
-    take_data_o.valid         = data_take || data_copy;
-    take_data_o.idx           = data_idx;
-    take_data_o.copy          = data_copy;
-    take_data_o.has_data      = 1'b1;
-    take_data_o.tokens        = data_copy ? tst_pkg::token_count_t'(1) : ring_data_i.tokens;
-    take_data_o.prio          = ring_data_i.prio && !data_copy;
-    take_data_o.dirty         = ring_data_i.dirty && !data_copy;
-    take_data_o.store_pending = ring_data_i.store_pending;
-    take_data_o.fdest         = ring_data_i.fdest;
-    take_data_o.dest          = ring_data_i.dest;
-    take_data_o.data          = ring_data_i.data;
+    take_data_d               = '0;
+    take_data_d.valid         = data_take || data_copy;
+    take_data_d.idx           = data_idx;
+    take_data_d.copy          = data_copy;
+    take_data_d.has_data      = 1'b1;
+    take_data_d.tokens        = data_copy ? tst_pkg::token_count_t'(1) : ring_data_i.tokens;
+    take_data_d.prio          = ring_data_i.prio && !data_copy;
+    take_data_d.dirty         = ring_data_i.dirty && !data_copy;
+    take_data_d.store_pending = ring_data_i.store_pending;
+    take_data_d.fdest         = ring_data_i.fdest;
+    take_data_d.dest          = ring_data_i.dest;
+    take_data_d.data          = ring_data_i.data;
   end
+
+  // Only valid is reset, the payload follows it
+  logic                take_tok_valid_q;
+  logic                take_data_valid_q;
+  tst_pkg::mshr_take_t take_tok_held_q;
+  tst_pkg::mshr_take_t take_data_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_tok_valid_q  <= 1'b0;
+      take_data_valid_q <= 1'b0;
+    end else begin
+      take_tok_valid_q  <= take_tok_d.valid;
+      take_data_valid_q <= take_data_d.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    take_tok_held_q  <= take_tok_d;
+    take_data_held_q <= take_data_d;
+  end
+
+  always_comb begin
+    take_tok_q        = take_tok_held_q;
+    take_tok_q.valid  = take_tok_valid_q;
+    take_data_q       = take_data_held_q;
+    take_data_q.valid = take_data_valid_q;
+  end
+
+  assign take_tok_o  = take_tok_q;
+  assign take_data_o = take_data_q;
 
   // ---------------------------------------------------------------------------
   // Errors and events
@@ -531,31 +588,31 @@ module tst_ring_stop #(
   // Takes go to a requestor: outstanding, or injecting its request now
   a_take_outstanding :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    take_data_o.valid |-> mshr_view_i[take_data_o.idx].valid
-                          && (mshr_view_i[take_data_o.idx].outstanding
+    take_data_d.valid |-> view_seen[take_data_d.idx].valid
+                          && (view_seen[take_data_d.idx].outstanding
                               || (req_fire && req_inject_i.addr == ring_data_i.addr))
-                          && mshr_view_i[take_data_o.idx].addr == ring_data_i.addr)
+                          && view_seen[take_data_d.idx].addr == ring_data_i.addr)
   else $error("tst_ring_stop: data take for an MSHR that is not a requestor");
 
   a_tok_take_outstanding :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    take_tok_o.valid |-> mshr_view_i[take_tok_o.idx].valid
-                         && (mshr_view_i[take_tok_o.idx].outstanding
+    take_tok_d.valid |-> view_seen[take_tok_d.idx].valid
+                         && (view_seen[take_tok_d.idx].outstanding
                              || (req_fire && req_inject_i.addr == ring_tok_i.addr))
-                         && mshr_view_i[take_tok_o.idx].addr == ring_tok_i.addr)
+                         && view_seen[take_tok_d.idx].addr == ring_tok_i.addr)
   else $error("tst_ring_stop: token take for an MSHR that is not a requestor");
 
   // Only a requestor with P takes a token message
   a_tok_take_needs_prio :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    take_tok_o.valid |-> mshr_view_i[take_tok_o.idx].take_all)
+    take_tok_d.valid |-> view_seen[take_tok_d.idx].take_all)
   else $error("tst_ring_stop: token message taken by a requestor without P");
 
   // Without P, a whole data take is P itself or a reader's own answer
   a_data_take_rule :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    take_data_o.valid && !take_data_o.copy && !mshr_view_i[take_data_o.idx].take_all
-    |-> ring_data_i.prio || (mshr_view_i[take_data_o.idx].kind == tst_pkg::REQ_GETS
+    take_data_d.valid && !take_data_d.copy && !view_seen[take_data_d.idx].take_all
+    |-> ring_data_i.prio || (view_seen[take_data_d.idx].kind == tst_pkg::REQ_GETS
                              && ring_data_i.dest == stop_id_i && ring_data_i.fdest == stop_id_i))
   else $error("tst_ring_stop: data message taken whole against the take rules");
 
@@ -567,8 +624,8 @@ module tst_ring_stop #(
   // Inactive stop forwards and does nothing else
   a_inactive_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !active_i |-> !(snoop_req_o.valid || req_back_o.valid || take_tok_o.valid
-                    || take_data_o.valid || ret_o.valid || error_o.valid
+    !active_i |-> !(snoop_req_o.valid || req_back_o.valid || take_tok_d.valid
+                    || take_data_d.valid || ret_o.valid || error_o.valid
                     || req_inject_ready_o || tok_inject_ready_o || data_inject_ready_o))
   else $error("tst_ring_stop: inactive stop acted");
 

@@ -355,6 +355,7 @@ module tst_mshr_file_env #(
   endfunction
 
   task automatic reset_world();
+    seen_prev = '0;
     for (int l = 0; l < NumLines; l++) begin
       w_tokens[l] = AllTokens;
       w_prio[l] = 1'b1;
@@ -485,13 +486,45 @@ module tst_mshr_file_env #(
         !in_flight[l];
   endfunction
 
+  // The stop decides a take from last cycle's view with last cycle's takes
+  // applied, and the file gets the take in the cycle after. P makes the
+  // requestor take everything, and data ends its copying.
+  mshr_view_t [Entries-1:0] seen_prev;
+
+  task automatic note_seen_view();
+    for (int i = 0; i < Entries; i++) begin
+      mshr_view_t v;
+      bit got_prio;
+      bit got_data;
+      v = view[i];
+      got_prio = 1'b0;
+      got_data = 1'b0;
+      for (int r = 0; r < MaxRings; r++) begin
+        if (take_tok[r].valid && int'(take_tok[r].idx) == i && !take_tok[r].copy &&
+            take_tok[r].prio) begin
+          got_prio = 1'b1;
+        end
+        if (take_data[r].valid && int'(take_data[r].idx) == i) begin
+          got_data = 1'b1;
+          if (!take_data[r].copy && take_data[r].prio) got_prio = 1'b1;
+        end
+      end
+      if (got_prio && (v.take_all || v.take_prio)) begin
+        v.take_all  = 1'b1;
+        v.take_prio = 1'b0;
+      end
+      if (got_prio || got_data) v.take_copy = 1'b0;
+      seen_prev[i] = v;
+    end
+  endtask
+
   // A message the stop takes for line l on the token subring
   function automatic bit world_token_take(int l, bit finish, output mshr_take_t t);
     int free_tokens;
     mshr_view_t v;
     t = '0;
     if (e_idx[l] < 0) return 1'b0;
-    v = view[e_idx[l]];
+    v = seen_prev[e_idx[l]];
     free_tokens = w_tokens[l] - int'(w_prio[l]);
     if (!(v.valid && v.outstanding && v.take_all) || free_tokens < 1) return 1'b0;
     t.valid = 1'b1;
@@ -521,7 +554,7 @@ module tst_mshr_file_env #(
     mshr_view_t v;
     t = '0;
     if (e_idx[l] < 0) return 1'b0;
-    v = view[e_idx[l]];
+    v = seen_prev[e_idx[l]];
     if (!(v.valid && v.outstanding)) return 1'b0;
     free_tokens = w_tokens[l] - int'(w_prio[l]) - tok_used;
     all_tokens = w_tokens[l] - tok_used;
@@ -1492,7 +1525,6 @@ module tst_mshr_file_env #(
     for (int r = 0; r < Rings; r++) begin
       bit gained_tok;
       bit gained_data;
-      bit dropped;
       int l;
       gained_tok  = 1'b0;
       gained_data = 1'b0;
@@ -1502,24 +1534,20 @@ module tst_mshr_file_env #(
       if (data_line[r] >= 0 && take_data[r].valid && !expect_errors) begin
         apply_take(data_line[r], take_data[r], gained_data);
       end
-      // a record in the cycle P is taken was made before it, so it is dropped
-      l = pipe_line[r][1];
-      dropped = (gained_tok && l == tok_line[r]) || (gained_data && l == data_line[r]);
-      if (l >= 0 && pipe_record[r][1] && !expect_errors) begin
-        n_record++;
-        note(l, $sformatf(
-             "record %0d from %0d%s", pipe_kind[r][1], pipe_source[r][1], dropped ? " dropped" : ""
-             ));
-        if (!dropped) begin
-          e_fdest[l] = further(l, e_fdest[l], pipe_source[r][1]);
-          if (pipe_kind[r][1] != REQ_GETS) e_store[l] = 1'b1;
-        end
-      end
       if (tok_line[r] >= 0 && take_tok[r].valid && !expect_errors) begin
         merge_fields(tok_line[r], take_tok[r]);
       end
       if (data_line[r] >= 0 && take_data[r].valid && !expect_errors) begin
         merge_fields(data_line[r], take_data[r]);
+      end
+      // A take comes a cycle after its message, so a record beside it was made
+      // in the cycle P was taken: it is kept, after the message's requestors
+      l = pipe_line[r][1];
+      if (l >= 0 && pipe_record[r][1] && !expect_errors) begin
+        n_record++;
+        note(l, $sformatf("record %0d from %0d", pipe_kind[r][1], pipe_source[r][1]));
+        e_fdest[l] = further(l, e_fdest[l], pipe_source[r][1]);
+        if (pipe_kind[r][1] != REQ_GETS) e_store[l] = 1'b1;
       end
       if (l >= 0 && pipe_holder[r][1] && e_valid[l] && !e_out[l]) begin
         n_holder++;
@@ -1694,6 +1722,7 @@ module tst_mshr_file_env #(
       cycle++;
       map_entries();
       drive_inputs();
+      note_seen_view();
       clear_script();
       #1;
       if (!expect_errors) begin

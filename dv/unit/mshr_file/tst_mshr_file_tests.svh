@@ -28,8 +28,11 @@ task automatic wait_out(int l);
   wait_cond("outstanding", l, 1);
 endtask
 
+// The stop decides from the view of the cycle before, so it may copy one
+// cycle after the view first allows it
 task automatic wait_back(int l);
   wait_cond("saw its request back", l, 2);
+  one_cycle();
 endtask
 
 task automatic wait_gone(int l);

@@ -312,6 +312,11 @@ module ring_bench #(
   ring_data_t exp_data      [N];
   bit         exp_set       [N];
   int         m_slot        [N] [3];
+  // Takes leave through a register, so they are checked a cycle after the
+  // decision; until then the stop's view of the requestor already has them
+  mshr_take_t exp_take_tok  [N];
+  mshr_take_t exp_take_data [N];
+  mshr_view_t [M-1:0] seen_view [N];
   bit         m_aligned     [N] [3];
   int         m_placed      [N] [3];
   int         req_sent_cycle[N] [$];
@@ -386,16 +391,16 @@ module ring_bench #(
 
     match = -1;
     for (int e = 0; e < entries; e++) begin
-      if (view[s][e].valid && view[s][e].addr == m.addr
-          && (view[s][e].outstanding || (inject && inject_addr == m.addr))) begin
+      if (seen_view[s][e].valid && seen_view[s][e].addr == m.addr
+          && (seen_view[s][e].outstanding || (inject && inject_addr == m.addr))) begin
         match = e;
       end
     end
     home = line_home(CFG, m.addr);
     at_fdest = (int'(m.fdest) == s) && (m.dest != home);
-    holds_p = match >= 0 && view[s][match].take_all;
-    without_p = match >= 0 && view[s][match].take_prio;
-    reader = match >= 0 && view[s][match].kind == REQ_GETS;
+    holds_p = match >= 0 && seen_view[s][match].take_all;
+    without_p = match >= 0 && seen_view[s][match].take_prio;
+    reader = match >= 0 && seen_view[s][match].kind == REQ_GETS;
 
     // Rule 1: a requestor with P takes everything, returns included
     if (holds_p) begin
@@ -416,7 +421,7 @@ module ring_bench #(
       v.error_kind = ERR_PRIO_RETURN;
       return v;
     end
-    if (match >= 0 && is_data && view[s][match].take_copy && m.tokens >= 2 && !m.store_pending
+    if (match >= 0 && is_data && seen_view[s][match].take_copy && m.tokens >= 2 && !m.store_pending
         && m.dest != home) begin
       v.kind = GO_COPY;
       v.idx = match;
@@ -447,9 +452,66 @@ module ring_bench #(
     end
   endtask
 
-  task automatic check_take(int s, string what, mshr_take_t got, bit valid, int idx, bit copy,
-                            bit has_data, int tokens, bit prio, bit dirty, bit sp, stop_id_t fdest,
-                            stop_id_t dest, line_data_t data);
+  // A registered take applied to the view of the entry it names: P makes the
+  // requestor take everything, and any data ends its copying
+  function automatic mshr_view_t after_take(mshr_view_t v, int e, mshr_take_t tok,
+                                            mshr_take_t data);
+    bit got_prio;
+    bit got_data;
+    got_prio = (tok.valid && int'(tok.idx) == e && !tok.copy && tok.prio)
+               || (data.valid && int'(data.idx) == e && !data.copy && data.prio);
+    got_data = data.valid && int'(data.idx) == e;
+    if (got_prio && (v.take_all || v.take_prio)) begin
+      v.take_all  = 1'b1;
+      v.take_prio = 1'b0;
+    end
+    if (got_prio || got_data) v.take_copy = 1'b0;
+    return v;
+  endfunction
+
+  function automatic mshr_take_t expected_take(bit valid, int idx, bit copy, bit has_data,
+                                               int tokens, bit prio, bit dirty, bit sp,
+                                               stop_id_t fdest, stop_id_t dest,
+                                               line_data_t data);
+    mshr_take_t t;
+    t = '0;
+    t.valid = valid;
+    t.idx = mshr_idx_t'(idx);
+    t.copy = copy;
+    t.has_data = has_data;
+    t.tokens = token_count_t'(tokens);
+    t.prio = prio;
+    t.dirty = dirty;
+    t.store_pending = sp;
+    t.fdest = fdest;
+    t.dest = dest;
+    t.data = data;
+    return t;
+  endfunction
+
+  task automatic check_take(int s, string what, mshr_take_t got, mshr_take_t want);
+    bit         valid;
+    int         idx;
+    bit         copy;
+    bit         has_data;
+    int         tokens;
+    bit         prio;
+    bit         dirty;
+    bit         sp;
+    stop_id_t   fdest;
+    stop_id_t   dest;
+    line_data_t data;
+    valid = want.valid;
+    idx = int'(want.idx);
+    copy = want.copy;
+    has_data = want.has_data;
+    tokens = int'(want.tokens);
+    prio = want.prio;
+    dirty = want.dirty;
+    sp = want.store_pending;
+    fdest = want.fdest;
+    dest = want.dest;
+    data = want.data;
     if (got.valid !== valid) begin
       fail($sformatf("stop %0d %s valid %0b, expected %0b", s, what, got.valid, valid));
     end else if (valid) begin
@@ -517,6 +579,9 @@ module ring_bench #(
     ti = link_tok[up(s)];
     di = link_data[up(s)];
     act = active[s];
+    for (int e = 0; e < M; e++) begin
+      seen_view[s][e] = after_take(view[s][e], e, exp_take_tok[s], exp_take_data[s]);
+    end
     marks_in = '{ri.mark, ti.mark, di.mark};
     wants_in = '{ri.want, ti.want, di.want};
 
@@ -554,12 +619,13 @@ module ring_bench #(
     data_ret = vd.return_candidate && room[s];
     tok_ret = vt.return_candidate && room[s] && !data_ret;
 
-    check_take(s, "take_tok", take_tok[s], vt.kind == GO_TAKE, vt.idx, 0, 0, int'(ti.tokens), 0, 0,
-               ti.store_pending, ti.fdest, ti.dest, '0);
-    check_take(s, "take_data", take_data[s], vd.kind == GO_TAKE || vd.kind == GO_COPY, vd.idx,
-               vd.kind == GO_COPY, 1, (vd.kind == GO_COPY) ? 1 : int'(di.tokens),
-               (vd.kind == GO_COPY) ? 1'b0 : di.prio, (vd.kind == GO_COPY) ? 1'b0 : di.dirty,
-               di.store_pending, di.fdest, di.dest, di.data);
+    exp_take_tok[s] = expected_take(vt.kind == GO_TAKE, vt.idx, 0, 0, int'(ti.tokens), 0, 0,
+                                    ti.store_pending, ti.fdest, ti.dest, '0);
+    exp_take_data[s] = expected_take(vd.kind == GO_TAKE || vd.kind == GO_COPY, vd.idx,
+                                     vd.kind == GO_COPY, 1, (vd.kind == GO_COPY) ? 1 : int'(di.tokens
+                                     ), (vd.kind == GO_COPY) ? 1'b0 : di.prio,
+                                     (vd.kind == GO_COPY) ? 1'b0 : di.dirty, di.store_pending,
+                                     di.fdest, di.dest, di.data);
 
     exp_ret = '0;
     if (data_ret) begin
@@ -624,24 +690,24 @@ module ring_bench #(
 
     // Coverage of the rules
     if (vt.kind == GO_TAKE) hit("token take");
-    if (vd.kind == GO_TAKE && view[s][vd.idx].take_all) hit("data take_all");
-    if (vd.kind == GO_TAKE && !view[s][vd.idx].take_all) hit("data take_prio");
-    if (vd.kind == GO_TAKE && !view[s][vd.idx].take_all && !di.prio) hit("reader takes own answer");
-    if ((vt.kind == GO_TAKE && !view[s][vt.idx].outstanding)
-        || ((vd.kind == GO_TAKE || vd.kind == GO_COPY) && !view[s][vd.idx].outstanding))
+    if (vd.kind == GO_TAKE && seen_view[s][vd.idx].take_all) hit("data take_all");
+    if (vd.kind == GO_TAKE && !seen_view[s][vd.idx].take_all) hit("data take_prio");
+    if (vd.kind == GO_TAKE && !seen_view[s][vd.idx].take_all && !di.prio) hit("reader takes own answer");
+    if ((vt.kind == GO_TAKE && !seen_view[s][vt.idx].outstanding)
+        || ((vd.kind == GO_TAKE || vd.kind == GO_COPY) && !seen_view[s][vd.idx].outstanding))
       hit("take in injection cycle");
     if (vd.kind != GO_TAKE && di.valid && act && !di.prio && int'(di.dest) == s
         && int'(di.fdest) == s) begin
       for (int e = 0; e < entries; e++) begin
-        if (view[s][e].valid && view[s][e].outstanding && view[s][e].addr == di.addr
-            && view[s][e].take_prio && view[s][e].kind != REQ_GETS)
+        if (seen_view[s][e].valid && seen_view[s][e].outstanding && seen_view[s][e].addr == di.addr
+            && seen_view[s][e].take_prio && seen_view[s][e].kind != REQ_GETS)
           hit("writer leaves answer without P");
       end
     end
     if (vd.kind == GO_PASS && di.valid && act && di.prio) begin
       for (int e = 0; e < entries; e++) begin
-        if (view[s][e].valid && !view[s][e].outstanding && view[s][e].addr == di.addr
-            && view[s][e].take_prio && !(fire[SubReq] && req_msg[s].addr == di.addr))
+        if (seen_view[s][e].valid && !seen_view[s][e].outstanding && seen_view[s][e].addr == di.addr
+            && seen_view[s][e].take_prio && !(fire[SubReq] && req_msg[s].addr == di.addr))
           hit("no take before injection");
       end
     end
@@ -649,8 +715,8 @@ module ring_bench #(
     if (vd.kind == GO_PASS && di.valid && act && vd.return_candidate
         && di.tokens >= 2 && !di.store_pending) begin
       for (int e = 0; e < entries; e++) begin
-        if (view[s][e].valid && view[s][e].outstanding && view[s][e].addr == di.addr
-            && view[s][e].take_copy && !view[s][e].take_all)
+        if (seen_view[s][e].valid && seen_view[s][e].outstanding && seen_view[s][e].addr == di.addr
+            && seen_view[s][e].take_copy && !seen_view[s][e].take_all)
           hit("no copy from a return");
       end
     end
@@ -782,6 +848,8 @@ module ring_bench #(
       hs[s][k] = 0;
     end
     exp_set[s] = 0;
+    exp_take_tok[s] = '0;
+    exp_take_data[s] = '0;
     req_sent_cycle[s].delete();
     req_sent_addr[s].delete();
   endtask
@@ -802,7 +870,10 @@ module ring_bench #(
       end
       return;
     end
-    if (is_mem(s) || !exp_set[s]) return;
+    if (is_mem(s)) return;
+    check_take(s, "take_tok", take_tok[s], exp_take_tok[s]);
+    check_take(s, "take_data", take_data[s], exp_take_data[s]);
+    if (!exp_set[s]) return;
     if (link_req[s].valid !== exp_req[s].valid || link_req[s].want !== exp_req[s].want
         || link_req[s].mark !== exp_req[s].mark
         || (exp_req[s].valid && link_req[s] !== exp_req[s])) begin
@@ -1507,7 +1578,7 @@ module ring_bench #(
     d_tok[a].fdest = stop_id_t'(c);
     d_tok[a].dest = stop_id_t'(c);
     send(a, SubTok, sent);
-    wait_until(sent + hops(a, c));
+    wait_until(sent + hops(a, c) + 1);
     if (!(take_tok[c].valid && take_tok[c].idx == 4'd5 && take_tok[c].tokens == 5'd7)) begin
       fail("directed token take missing at its taker");
     end
@@ -1526,14 +1597,15 @@ module ring_bench #(
     d_data[a].fdest = stop_id_t'(c);
     d_data[a].dest = stop_id_t'(b);
     send(a, SubData, sent);
-    wait_until(sent + hops(a, b));
+    wait_until(sent + hops(a, b) + 1);
     if (!(take_data[b].valid && take_data[b].copy && take_data[b].tokens == 5'd1
           && take_data[b].idx == 4'd2 && take_data[b].data == d_data[a].data)) begin
       fail("directed copy missing");
     end
     wait_until(sent + hops(a, c));
-    if (!ev[c].ret || take_data[c].valid) fail("directed return conversion missing");
+    if (!ev[c].ret) fail("directed return conversion missing");
     at_negedge();
+    if (take_data[c].valid) fail("converted return taken");
     if (!(link_data[c].valid && link_data[c].tokens == 5'd4
           && link_data[c].dest == stop_id_t'(mem))) begin
       fail("converted return has the wrong count or destination");
@@ -1556,7 +1628,7 @@ module ring_bench #(
     d_data[a].fdest = stop_id_t'(c);
     d_data[a].dest = stop_id_t'(b);
     send(a, SubData, sent);
-    wait_until(sent + hops(a, b));
+    wait_until(sent + hops(a, b) + 1);
     if (!(take_data[b].valid && !take_data[b].copy && take_data[b].prio
           && take_data[b].tokens == 5'd3 && take_data[b].idx == 4'd9)) begin
       fail("directed P take missing");
@@ -1579,12 +1651,14 @@ module ring_bench #(
       d_data[a].dest = stop_id_t'(b);
       send(a, SubData, sent);
       wait_until(sent + hops(a, b));
+      if (ev[b].ret != (writer != 0)) fail("own answer made a return against the take rules");
+      at_negedge();
       if (writer == 0) begin
         if (!(take_data[b].valid && !take_data[b].copy && take_data[b].tokens == 5'd1
-              && take_data[b].idx == 4'd3 && !ev[b].ret)) begin
+              && take_data[b].idx == 4'd3)) begin
           fail("reader did not take its own answer whole");
         end
-      end else if (take_data[b].valid || !ev[b].ret) begin
+      end else if (take_data[b].valid) begin
         fail("writer without P took an answer without P");
       end
       settle();
@@ -1622,12 +1696,14 @@ module ring_bench #(
         wait_until(arrive - 1 + late);
         d_valid[taker][SubReq] = 1'b1;
         wait_until(arrive);
+        if (req_ready[taker] != (late == 0)) fail("request not injected in the planned cycle");
+        at_negedge();
         if (late == 0) begin
-          if (!(req_ready[taker] && take_data[taker].valid && take_data[taker].prio
+          if (!(take_data[taker].valid && take_data[taker].prio
                 && take_data[taker].tokens == 5'd16 && take_data[taker].idx == 4'd7)) begin
             fail("victim not taken in the injection cycle");
           end
-        end else if (req_ready[taker] || take_data[taker].valid) begin
+        end else if (take_data[taker].valid) begin
           fail("victim taken before the request was injected");
         end
         settle();
