@@ -236,12 +236,14 @@ task automatic test_gets();
   send_data(l, 16, 1'b1);
   wait_gone(l);
 
-  // A message that passes in the cycle the request is injected is taken
+  // A message that passes in the cycle the request is injected is taken, and
+  // its take reaches the file in the cycle after
   l = 24;
   hold_inject = 1'b1;
   do_alloc(l, CORE_READ_SHARED, id);
   run_cycles(2);
   hold_inject = 1'b0;
+  wait_out(l);
   expect_rsp(l, id, read_grant_alone(), 1'b1);
   expect_tag(l, 16, 1'b1);
   send_data(l, 16, 1'b1);
