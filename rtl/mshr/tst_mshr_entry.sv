@@ -365,11 +365,12 @@ module tst_mshr_entry #(
       seen_q.take_copy
   );
 
-  // A passive forward sends every token held before this cycle's takes
+  // A passive forward sends every token held. It is never offered in a cycle
+  // with a take, so the push only clears the sum, after the adders.
   assign pushed_all = phase_q == PHASE_COLLECT && out_done_i;
 
   always_comb begin
-    token_sum = pushed_all ? '0 : token_sum_t'(tokens_q);
+    token_sum = token_sum_t'(tokens_q);
     if (tok_hit) begin
       token_sum = token_sum + (take_tok.copy ? token_sum_t'(1) : token_sum_t'(take_tok.tokens));
     end
@@ -486,7 +487,7 @@ module tst_mshr_entry #(
 
     // Takes and records
     if (taking) begin
-      tokens_d = overflow ? AllTokens : token_count_t'(token_sum);
+      tokens_d = pushed_all ? '0 : (overflow ? AllTokens : token_count_t'(token_sum));
       prio_d = prio_q || prio_in;
       dirty_d = dirty_q || dirty_in;
       rec_fdest_d = merged_fdest;
@@ -760,6 +761,9 @@ module tst_mshr_entry #(
   assign addr_o      = addr_q;
 
 `ifndef SYNTHESIS
+  a_forward_without_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pushed_all |-> !(tok_hit || data_hit))
+  else $error("tst_mshr_entry: passive forward in a cycle with a take");
   a_tokens_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tokens_q <= AllTokens)
   else $error("tst_mshr_entry: %0d tokens", tokens_q);
