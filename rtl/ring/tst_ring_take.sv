@@ -70,31 +70,55 @@ module tst_ring_take #(
   // already takes, so that a message passing beside its request is not lost.
   assign injecting = inject_i && (inject_addr_i == msg_i.addr);
 
+  logic [Entries-1:0] line_hit;
+  logic [Entries-1:0] out_hit;
+
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) begin
-      hit[e] = live && mshr_view_i[e].valid
-               && (mshr_view_i[e].outstanding || injecting)
-               && (mshr_view_i[e].addr == msg_i.addr);
+      line_hit[e] = live && mshr_view_i[e].valid && (mshr_view_i[e].addr == msg_i.addr);
+      out_hit[e]  = line_hit[e] && mshr_view_i[e].outstanding;
+      hit[e]      = out_hit[e] || (line_hit[e] && injecting);
     end
   end
 
-  // One-hot select of the matching entry
+  // One-hot select of the matching entry. The injection decision comes late,
+  // so it joins after the entries are combined.
   always_comb begin
-    sel_take_all  = 1'b0;
-    sel_take_prio = 1'b0;
-    sel_take_copy = 1'b0;
-    sel_gets      = 1'b0;
-    sel_idx       = '0;
+    logic out_all;
+    logic out_prio;
+    logic out_copy;
+    logic out_gets;
+    logic line_all;
+    logic line_prio;
+    logic line_copy;
+    logic line_gets;
+    out_all   = 1'b0;
+    out_prio  = 1'b0;
+    out_copy  = 1'b0;
+    out_gets  = 1'b0;
+    line_all  = 1'b0;
+    line_prio = 1'b0;
+    line_copy = 1'b0;
+    line_gets = 1'b0;
+    sel_idx   = '0;
     for (int unsigned e = 0; e < Entries; e++) begin
-      sel_take_all  = sel_take_all | (hit[e] & mshr_view_i[e].take_all);
-      sel_take_prio = sel_take_prio | (hit[e] & mshr_view_i[e].take_prio);
-      sel_take_copy = sel_take_copy | (hit[e] & mshr_view_i[e].take_copy);
-      sel_gets      = sel_gets | (hit[e] & (mshr_view_i[e].kind == tst_pkg::REQ_GETS));
-      sel_idx       = sel_idx | ({tst_pkg::MshrIdxBits{hit[e]}} & tst_pkg::mshr_idx_t'(e));
+      out_all   = out_all | (out_hit[e] & mshr_view_i[e].take_all);
+      out_prio  = out_prio | (out_hit[e] & mshr_view_i[e].take_prio);
+      out_copy  = out_copy | (out_hit[e] & mshr_view_i[e].take_copy);
+      out_gets  = out_gets | (out_hit[e] & (mshr_view_i[e].kind == tst_pkg::REQ_GETS));
+      line_all  = line_all | (line_hit[e] & mshr_view_i[e].take_all);
+      line_prio = line_prio | (line_hit[e] & mshr_view_i[e].take_prio);
+      line_copy = line_copy | (line_hit[e] & mshr_view_i[e].take_copy);
+      line_gets = line_gets | (line_hit[e] & (mshr_view_i[e].kind == tst_pkg::REQ_GETS));
+      sel_idx   = sel_idx | ({tst_pkg::MshrIdxBits{hit[e]}} & tst_pkg::mshr_idx_t'(e));
     end
+    sel_take_all  = injecting ? line_all : out_all;
+    sel_take_prio = injecting ? line_prio : out_prio;
+    sel_take_copy = injecting ? line_copy : out_copy;
+    sel_gets      = injecting ? line_gets : out_gets;
   end
 
-  assign hit_any = |hit;
+  assign hit_any = injecting ? |line_hit : |out_hit;
 
   // Route of the message
   assign home = tst_pkg::line_home(CFG, msg_i.addr);
