@@ -144,6 +144,11 @@ Channels
      - MSHR file
      - ``mshr_alloc_t``
      - valid/ready
+   * - request injection
+     - MSHR file, ring stop
+     - evict
+     - ``ring_req_t``
+     - the stop's valid/ready, observed only
    * - victim hand-over
      - core port
      - evict
@@ -227,6 +232,11 @@ An allocated MSHR that is not yet outstanding does not change the answer, but
 the snoop engine sends it a holder note with the line's new state so that the
 MSHR's copy of its own line's tokens stays exact until its request leaves.
 
+A victim entry handed to a COLLECT stays unsent until the evict unit sees the
+stop inject that COLLECT. A request that passes in between is answered from
+the entry, and the holder note it sends leaves the COLLECT with no tokens, so
+the MSHR drops it instead of injecting it.
+
 Timing contracts between units
 ------------------------------
 
@@ -256,9 +266,12 @@ passive forward is not offered in a cycle with an arriving take. Records come
 from stage 1, so a record that arrives with a take belongs to a request that was
 in stage 0 beside the message, and it counts after the message's requestors.
 
-The MSHR file offers its tag write together with its outbound push so that
-both are accepted in the same cycle, and may withdraw the pair when one side is
-not ready. Every other valid/ready channel holds its payload until accepted.
+Every valid/ready channel holds its valid and payload until accepted. The MSHR
+file raises its outbound push and its tag write only in a cycle where they are
+taken, both in the same cycle for a hand-on. Holding them would not work,
+because a request for the line that passed while they waited would be recorded
+in the MSHR and change what they carry. The outbound queue and the tag array
+(for each core-side writer) therefore compute their ready without the valid.
 
 The data array answers snoop reads, core reads and line loads two cycles after
 the request or grant, and signals a victim capture done two cycles after its

@@ -106,6 +106,16 @@ package tst_tb_pkg;
     int unsigned fdest;
   } event_t;
 
+  typedef struct {
+    longint unsigned cycle;
+    longint unsigned first_cycle;
+    int unsigned stop;
+    line_addr_t addr;
+    probe_kind_e kind;
+    bit had_copy;
+    bit dirty;
+  } probe_answer_t;
+
   typedef enum int {
     OP_LOAD,
     OP_STORE,
@@ -126,9 +136,11 @@ package tst_tb_pkg;
     core_req_kind_e kind;
     grant_e grant;
     bit has_data;
+    longint unsigned offer_cycle;
     longint unsigned accept_cycle;
     longint unsigned first_beat_cycle;
     longint unsigned done_cycle;
+    line_data_t data;
   } result_t;
 
   // ---------------------------------------------------------------------------
@@ -158,6 +170,10 @@ package tst_tb_pkg;
   // Injections and takes seen by the ring monitor
   event_t events[$];
 
+  // Probe answers of every L1, noted at the handshake of their last beat
+  // with the cycle of their first
+  probe_answer_t probe_answers[$];
+
   // L1 commands and their results
   cmd_t cmd_q[MaxStops][$];
   result_t results[int unsigned];
@@ -174,8 +190,14 @@ package tst_tb_pkg;
   int unsigned knob_probe_rsp_gap;
   int unsigned knob_store_delay;
   int unsigned wb_hold_cycles;
+  int unsigned knob_probe_delay;
+  int unsigned probe_delay_max;
   bit fixed_timing;
   bit trace_l1;
+
+  // Commands the L1 model runs at once for one line; above one, its requests
+  // for the line can merge into one MSHR
+  int unsigned line_jobs = 1;
 
   // Statistics
   longint unsigned first_ready_cycle[MaxStops];
@@ -199,6 +221,15 @@ package tst_tb_pkg;
   int unsigned filler_free_every;
   line_addr_t filler_line[2][2];
 
+  // Random background load: each slot a memory stop may fill is loaded with
+  // this chance in percent, drawn from the cycle so that every simulator
+  // sees the same pattern; 0 keeps the fixed pattern above
+  int unsigned filler_load_percent;
+
+  // Memory stop whose background load also fills reserved slots, which holds
+  // back the next stops' injections for as long as a test needs, or -1
+  int hold_stop = -1;
+
   // Cover points: hits per named event
   int unsigned cover_count[string];
 
@@ -217,6 +248,19 @@ package tst_tb_pkg;
     static function void fail(string msg);
       errors++;
       $error("[%0d] %s", now, msg);
+    endfunction
+
+    static function void note_probe_answer(int unsigned stop, line_addr_t addr, probe_kind_e kind,
+                                           bit had_copy, bit dirty, longint unsigned first_cycle);
+      probe_answer_t answer;
+      answer.cycle = now;
+      answer.first_cycle = first_cycle;
+      answer.stop = stop;
+      answer.addr = addr;
+      answer.kind = kind;
+      answer.had_copy = had_copy;
+      answer.dirty = dirty;
+      probe_answers.push_back(answer);
     endfunction
 
     static function void count_cover(string name);
@@ -722,9 +766,11 @@ package tst_tb_pkg;
       fresh.kind = CORE_READ_SHARED;
       fresh.grant = GRANT_SHARED;
       fresh.has_data = 1'b0;
+      fresh.offer_cycle = 0;
       fresh.accept_cycle = 0;
       fresh.first_beat_cycle = 0;
       fresh.done_cycle = 0;
+      fresh.data = '0;
       next_ticket++;
       results[next_ticket] = fresh;
       cmd.ticket = next_ticket;
@@ -763,6 +809,7 @@ package tst_tb_pkg;
       pred_tokens.delete();
       pred_prio_bit.delete();
       events.delete();
+      probe_answers.delete();
       foreach (cmd_q[agent]) cmd_q[agent].delete();
       foreach (results[ticket]) begin
         if (!results[ticket].done) finish_ticket(ticket, 1'b1);

@@ -70,6 +70,7 @@ module tst_l2c #(
 
   // Channels
   busy_line_t  [MaxRings-1:0][SnoopStages-1:0] busy;
+  queued_lines_t [MaxRings-1:0]                queued;
   mshr_view_t  [CFG.MSHRS-1:0]                 mshr_view;
   victim_view_t [CFG.VICTIMS-1:0]              victim_view;
 
@@ -91,6 +92,8 @@ module tst_l2c #(
   logic        [MaxRings-1:0] data_inject_valid;
   ring_data_t  [MaxRings-1:0] data_inject;
   logic        [MaxRings-1:0] data_inject_ready;
+  logic        [MaxRings-1:0] data_inject_late;
+  line_data_t  [MaxRings-1:0] data_payload;
 
   logic        [MaxRings-1:0] mshr_out_valid;
   out_desc_t   [MaxRings-1:0] mshr_out;
@@ -203,6 +206,8 @@ module tst_l2c #(
         .tok_inject_ready_o (tok_inject_ready[r]),
         .data_inject_valid_i(data_inject_valid[r]),
         .data_inject_i      (data_inject[r]),
+        .data_inject_late_i (data_inject_late[r]),
+        .data_payload_i     (data_payload[r]),
         .data_inject_ready_o(data_inject_ready[r]),
         .error_o            (errors[2*r]),
         .events_o           (events[2*r])
@@ -228,7 +233,10 @@ module tst_l2c #(
         .tok_inject_ready_i (tok_inject_ready[r]),
         .data_inject_valid_o(data_inject_valid[r]),
         .data_inject_o      (data_inject[r]),
+        .data_inject_late_o (data_inject_late[r]),
         .data_inject_ready_i(data_inject_ready[r]),
+        .data_payload_o     (data_payload[r]),
+        .queued_o           (queued[r]),
         .tag_rd_o           (snoop_tag_rd[r]),
         .tag_rd_ways_i      (snoop_tag_ways[r]),
         .tag_wr_o           (snoop_tag_wr[r]),
@@ -260,6 +268,7 @@ module tst_l2c #(
       assign ring_data_o[r]                      = '0;
       assign snoop_req[r]                        = '0;
       assign busy[r]                             = '0;
+      assign queued[r]                           = '0;
       assign ret[r]                              = '0;
       assign ret_room[r]                         = 1'b0;
       assign take_tok[r]                         = '0;
@@ -272,6 +281,8 @@ module tst_l2c #(
       assign data_inject_valid[r]                = 1'b0;
       assign data_inject[r]                      = '0;
       assign data_inject_ready[r]                = 1'b0;
+      assign data_inject_late[r]                 = 1'b0;
+      assign data_payload[r]                     = '0;
       assign snoop_tag_rd[r]                     = '0;
       assign snoop_tag_wr[r]                     = '0;
       assign snoop_data_rd[r]                    = '0;
@@ -294,6 +305,7 @@ module tst_l2c #(
                              ret_room[r], req_inject_valid[r], req_inject[r],
                              tok_inject_valid[r], tok_inject[r], tok_inject_ready[r],
                              data_inject_valid[r], data_inject[r], data_inject_ready[r],
+                             data_inject_late[r], data_payload[r],
                              mshr_out_valid[r], mshr_out[r], evict_out_valid[r], evict_out[r],
                              snoop_tag_ways[r], snoop_data[r],
                              probe_req_ready[PROBER_SNOOP0+r], probe_done[PROBER_SNOOP0+r]};
@@ -381,6 +393,7 @@ module tst_l2c #(
     .record_i          (mshr_record),
     .holder_i          (mshr_holder),
     .busy_i            (busy),
+    .queued_i          (queued),
     .victim_view_i     (victim_view),
     .req_inject_valid_o(req_inject_valid),
     .req_inject_o      (req_inject),
@@ -478,7 +491,8 @@ module tst_l2c #(
 
   // Eviction and token return
   tst_evict #(
-    .CFG(CFG)
+    .CFG       (CFG),
+    .ring_req_t(ring_req_t)
   ) u_evict (
     .clk_i          (clk_i),
     .rst_ni         (rst_n),
@@ -507,6 +521,9 @@ module tst_l2c #(
     .collect_valid_o(collect_valid),
     .collect_o      (collect),
     .collect_ready_i(collect_ready),
+    .req_inject_valid_i(req_inject_valid),
+    .req_inject_i      (req_inject),
+    .req_inject_ready_i(req_inject_ready),
     .error_o        (errors[2*MaxRings+2]),
     .events_o       (events[2*MaxRings+2])
   );
