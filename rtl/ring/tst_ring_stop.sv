@@ -157,10 +157,10 @@ module tst_ring_stop #(
   // A take reaches the MSHR file a cycle after its decision, so the view lags
   // by one take. The decisions read it with the registered takes applied, from
   // flops only.
-  tst_pkg::mshr_take_t                      take_tok_d;
-  tst_pkg::mshr_take_t                      take_data_d;
-  tst_pkg::mshr_take_t                      take_tok_q;
-  tst_pkg::mshr_take_t                      take_data_q;
+  tst_pkg::mshr_take_t                 take_tok_d;
+  tst_pkg::mshr_take_t                 take_data_d;
+  tst_pkg::mshr_take_t                 take_tok_q;
+  tst_pkg::mshr_take_t                 take_data_q;
   tst_pkg::mshr_view_t [CFG.MSHRS-1:0] view_seen;
 
   always_comb begin
@@ -474,7 +474,7 @@ module tst_ring_stop #(
   // takes the line from the data array's output register in the next cycle.
   // This saves a snoop answer a cycle, and the line still leaves from a flop.
   always_comb begin
-    ring_data_o       = data_q;
+    ring_data_o = data_q;
     if (data_late_q) begin
       ring_data_o.data = data_payload_i;
     end
