@@ -19,7 +19,9 @@ rtl/data/tst_data_bank.sv
 rtl/data/tst_data_victim_buffer.sv
 rtl/data/tst_data_array.sv
 rtl/mshr/tst_mshr_arbiter.sv
+rtl/mshr/tst_mshr_merge.sv
 rtl/mshr/tst_mshr_entry.sv
+rtl/mshr/tst_mshr_l1.sv
 rtl/mshr/tst_mshr_file.sv
 rtl/core/tst_core_hit_pipe.sv
 rtl/core/tst_core_probe.sv

@@ -71,14 +71,12 @@ module tst_mshr_entry #(
   localparam int unsigned Merges = CFG.MERGES;
   localparam int unsigned SlotBits = (Merges > 1) ? $clog2(Merges) : 1;
   localparam int unsigned CountBits = $clog2(Merges + 1);
-  localparam int unsigned SumBits = TokenBits + 2;
   localparam token_count_t AllTokens = token_count_t'(TokensPerLine);
   // A reads-only hand-on of all 16 tokens keeps P and one more token
   localparam token_count_t KeptTokens = token_count_t'(2);
 
   typedef logic [SlotBits-1:0] slot_t;
   typedef logic [CountBits-1:0] count_t;
-  typedef logic [SumBits-1:0] token_sum_t;
 
   typedef enum logic [2:0] {
     PHASE_IDLE    = 3'd0,
@@ -289,31 +287,22 @@ module tst_mshr_entry #(
     tag_o.state.l1_unique = l1_unique_q;
   end
 
-  // Takes
-  logic tok_whole;
-  logic data_whole;
-  logic prio_in;
-  logic dirty_in;
-  logic data_in;
-  logic prio_gained;
-  logic tok_allowed;
-  logic data_allowed;
-  token_sum_t token_sum;
-  logic overflow;
-  logic pushed_all;
-
-  assign tok_whole = tok_hit && !take_tok.copy;
-  assign data_whole = data_hit && !take_data.copy;
-  assign prio_in = (tok_whole && take_tok.prio) || (data_whole && take_data.prio);
-  assign dirty_in = (tok_whole && take_tok.dirty) || (data_whole && take_data.dirty);
-  assign data_in = data_hit && take_data.has_data && kind_q != REQ_COLLECT && taking;
-  assign prio_gained = prio_in && !prio_q && taking;
+  // Takes and records
+  logic         prio_in;
+  logic         dirty_in;
+  logic         data_in;
+  token_count_t merged_tokens;
+  logic         overflow;
+  logic         unexpected;
+  stop_id_t     merged_fdest;
+  logic         merged_store;
+  logic         pushed_all;
 
   // Check a take against the view the stop decided from: last cycle's view with
   // last cycle's takes applied
   // Only the take flags are read
   /* verilator lint_off UNUSEDSIGNAL */
-  mshr_view_t seen_q;
+  mshr_view_t   seen_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -324,103 +313,42 @@ module tst_mshr_entry #(
     end
   end
 
-  function automatic logic take_ok(logic valid, logic copy, logic has_data, logic prio, logic dirty,
-                                   logic to_self, logic take_all, logic take_prio, logic take_copy);
-    if (!valid) begin
-      return 1'b1;
-    end
-    if (copy) begin
-      return take_copy && has_data;
-    end
-    if (dirty && !prio) begin
-      return 1'b0;
-    end
-    if (take_all) begin
-      return 1'b1;
-    end
-    // without P only a data message with P, or one that ends here, is taken whole
-    return take_prio && has_data && (prio || to_self);
-  endfunction
-
-  assign tok_allowed = take_ok(
-      tok_hit,
-      take_tok.copy,
-      take_tok.has_data,
-      take_tok.prio,
-      take_tok.dirty,
-      1'b0,
-      seen_q.take_all,
-      seen_q.take_prio,
-      seen_q.take_copy
-  ) && !(tok_hit && take_tok.has_data);
-  assign data_allowed = take_ok(
-      data_hit,
-      take_data.copy,
-      take_data.has_data,
-      take_data.prio,
-      take_data.dirty,
-      take_data.dest == stop_id_i && take_data.fdest == stop_id_i,
-      seen_q.take_all,
-      seen_q.take_prio,
-      seen_q.take_copy
+  tst_mshr_merge #(
+    .CFG(CFG)
+  ) u_merge (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .stop_id_i       (stop_id_i),
+    .ring_i          (ring_q),
+    .home_i          (home),
+    .kind_i          (kind_q),
+    .outstanding_i   (taking),
+    .tokens_i        (tokens_q),
+    .prio_i          (prio_q),
+    .rec_fdest_i     (rec_fdest_q),
+    .rec_store_i     (rec_store_q),
+    .seen_take_all_i (seen_q.take_all),
+    .seen_take_prio_i(seen_q.take_prio),
+    .seen_take_copy_i(seen_q.take_copy),
+    .take_tok_i      (take_tok),
+    .take_data_i     (take_data),
+    .record_i        (record),
+    .prio_in_o       (prio_in),
+    .dirty_in_o      (dirty_in),
+    .data_in_o       (data_in),
+    .tokens_o        (merged_tokens),
+    .overflow_o      (overflow),
+    .unexpected_o    (unexpected),
+    .fdest_o         (merged_fdest),
+    .store_o         (merged_store)
   );
+
+  assign err_overflow_o = overflow;
+  assign err_unexpected_o = unexpected;
 
   // A passive forward sends every token held. It is never offered in a cycle
   // with a take, so the push only clears the sum, after the adders.
   assign pushed_all = phase_q == PHASE_COLLECT && out_done_i;
-
-  always_comb begin
-    token_sum = token_sum_t'(tokens_q);
-    if (tok_hit) begin
-      token_sum = token_sum + (take_tok.copy ? token_sum_t'(1) : token_sum_t'(take_tok.tokens));
-    end
-    if (data_hit) begin
-      token_sum = token_sum + (take_data.copy ? token_sum_t'(1) : token_sum_t'(take_data.tokens));
-    end
-  end
-
-  assign overflow = taking && token_sum > token_sum_t'(TokensPerLine);
-
-  assign err_overflow_o = overflow;
-  assign err_unexpected_o = (tok_hit || data_hit) &&
-      (!taking || !tok_allowed || !data_allowed || (prio_in && prio_q) ||
-       (tok_whole && take_tok.prio && data_whole && take_data.prio));
-
-  // Record merge: records and whole takes widen fdest, writes set store-pending
-  function automatic stop_id_t further(logic ring, stop_id_t self, stop_id_t a, stop_id_t b);
-    return (ring_distance(ring, self, b) > ring_distance(ring, self, a)) ? b : a;
-  endfunction
-
-  function automatic logic beyond(logic ring, stop_id_t self, stop_id_t stop);
-    return ring_distance(ring, self, stop) != '0;
-  endfunction
-
-  // Only a whole data message brings requestors; a return names the memory stop as dest
-  // and fdest, and the memory stop is no requestor
-  logic data_requestors;
-  stop_id_t merged_fdest;
-  logic merged_store;
-
-  assign data_requestors = data_whole && taking && take_data.dest != home;
-
-  // A take arrives a cycle after its message, together with the records of
-  // requests that were in stage 0 beside it. Those were made in the cycle P was
-  // taken and are kept, and they count after the message's requestors.
-  always_comb begin
-    // On taking P, earlier records are dropped and only the message's requestors count
-    merged_fdest = prio_gained ? stop_id_i : rec_fdest_q;
-    merged_store = prio_gained ? 1'b0 : rec_store_q;
-    if (data_requestors) begin
-      merged_fdest = further(ring_q, stop_id_i, merged_fdest, take_data.dest);
-      merged_fdest = further(ring_q, stop_id_i, merged_fdest, take_data.fdest);
-      merged_store = merged_store ||
-          (take_data.store_pending && beyond(ring_q, stop_id_i, merged_fdest));
-    end
-    if (record.valid && outstanding) begin
-      merged_fdest = further(ring_q, stop_id_i, merged_fdest, record.source);
-      merged_store = merged_store || record.write;
-    end
-  end
 
   // Completion on the next state
   logic complete_d;
@@ -487,7 +415,7 @@ module tst_mshr_entry #(
 
     // Takes and records
     if (taking) begin
-      tokens_d = pushed_all ? '0 : (overflow ? AllTokens : token_count_t'(token_sum));
+      tokens_d = pushed_all ? '0 : merged_tokens;
       prio_d = prio_q || prio_in;
       dirty_d = dirty_q || dirty_in;
       rec_fdest_d = merged_fdest;

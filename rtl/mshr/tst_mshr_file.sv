@@ -429,12 +429,15 @@ module tst_mshr_file #(
     assign out_idx[r] = handon_here[r] ? tag_idx : fwd_idx[r];
     assign out_o[r] = push_desc[out_idx[r]];
     assign out_valid_o[r] = (handon_here[r] ? tag_upd_valid_o : fwd_valid[r] && out_ready_i[r]) &&
-        !in_stage0(busy_i[r][0], out_o[r].addr);
+        !in_stage0(
+        busy_i[r][0], out_o[r].addr
+    );
     assign out_fire[r] = out_valid_o[r] && out_ready_i[r];
   end
 
-  assign tag_upd_valid_o = tag_valid && tag_upd_ready_i &&
-      !in_stage0(busy_i[tag_ring][0], addr_of[tag_idx]) && (!tag_push || out_ready_i[tag_ring]);
+  assign tag_upd_valid_o = tag_valid && tag_upd_ready_i && !in_stage0(
+      busy_i[tag_ring][0], addr_of[tag_idx]
+  ) && (!tag_push || out_ready_i[tag_ring]);
   assign tag_upd_o = tag_desc[tag_idx];
   assign tag_fire = tag_upd_valid_o && tag_upd_ready_i;
 
@@ -451,182 +454,44 @@ module tst_mshr_file #(
   end
 
   // ---------------------------------------------------------------------------
-  // L1 responses, one whole response at a time
+  // L1 responses and probes
   // ---------------------------------------------------------------------------
-  logic rsp_pick_valid;
-  entry_idx_t rsp_pick;
-  logic rsp_lock_q;
-  entry_idx_t rsp_idx_q;
-  logic rsp_beat_q;
-  core_id_t rsp_id_q;
-  grant_e rsp_grant_q;
-  logic rsp_has_data_q;
   entry_idx_t rsp_idx;
-  logic rsp_beat;
-  core_id_t rsp_cur_id;
-  grant_e rsp_cur_grant;
-  logic rsp_cur_has_data;
-  logic rsp_last;
-  logic rsp_fire;
-
-  tst_mshr_arbiter #(
-    .CFG(CFG)
-  ) u_rsp_arbiter (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .req_i    (rsp_req),
-    .advance_i(rsp_pick_valid && !rsp_lock_q),
-    .valid_o  (rsp_pick_valid),
-    .idx_o    (rsp_pick)
-  );
-
-  assign rsp_idx          = rsp_lock_q ? rsp_idx_q : rsp_pick;
-  assign rsp_beat         = rsp_lock_q && rsp_beat_q;
-  assign rsp_cur_id       = rsp_lock_q ? rsp_id_q : rsp_id[rsp_pick];
-  assign rsp_cur_grant    = rsp_lock_q ? rsp_grant_q : rsp_grant[rsp_pick];
-  assign rsp_cur_has_data = rsp_lock_q ? rsp_has_data_q : rsp_has_data[rsp_pick];
-  assign rsp_last         = !rsp_cur_has_data || rsp_beat;
-  assign rsp_valid_o      = rsp_lock_q || rsp_pick_valid;
-  assign rsp_fire         = rsp_valid_o && rsp_ready_i;
-  assign rsp_addr_o       = addr_of[rsp_idx];
-
-  always_comb begin
-    rsp_o          = '0;
-    rsp_o.id       = rsp_cur_id;
-    rsp_o.grant    = rsp_cur_grant;
-    rsp_o.has_data = rsp_cur_has_data;
-    rsp_o.last     = rsp_last;
-    if (rsp_cur_has_data) begin
-      rsp_o.data = rsp_beat ? buffer_q[rsp_idx][BeatBits+:BeatBits] :
-          buffer_q[rsp_idx][0+:BeatBits];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_lock_q     <= 1'b0;
-      rsp_idx_q      <= '0;
-      rsp_beat_q     <= 1'b0;
-      rsp_id_q       <= '0;
-      rsp_grant_q    <= GRANT_SHARED;
-      rsp_has_data_q <= 1'b0;
-    end else if (rsp_valid_o && !(rsp_fire && rsp_last)) begin
-      // hold the response until its last beat is taken
-      rsp_lock_q     <= 1'b1;
-      rsp_idx_q      <= rsp_idx;
-      rsp_beat_q     <= rsp_beat || rsp_fire;
-      rsp_id_q       <= rsp_cur_id;
-      rsp_grant_q    <= rsp_cur_grant;
-      rsp_has_data_q <= rsp_cur_has_data;
-    end else begin
-      rsp_lock_q <= 1'b0;
-      rsp_beat_q <= 1'b0;
-    end
-  end
-
-  always_comb begin
-    rsp_done = '0;
-    if (rsp_fire && rsp_last) begin
-      rsp_done[rsp_idx] = 1'b1;
-    end
-  end
-
-  assign rsp_done_grant = rsp_cur_grant;
-
-  // ---------------------------------------------------------------------------
-  // L1 probes; the core port answers them in order
-  // ---------------------------------------------------------------------------
-  logic probe_pick_valid;
-  entry_idx_t probe_pick;
-  logic probe_lock_q;
-  entry_idx_t probe_idx_q;
-  probe_kind_e probe_kind_q;
   entry_idx_t probe_idx;
-  probe_kind_e probe_cur_kind;
-  logic probe_fire;
 
-  tst_mshr_arbiter #(
-    .CFG(CFG)
-  ) u_probe_arbiter (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .req_i    (probe_req),
-    .advance_i(probe_pick_valid && !probe_lock_q),
-    .valid_o  (probe_pick_valid),
-    .idx_o    (probe_pick)
+  tst_mshr_l1 #(
+    .CFG       (CFG),
+    .core_rsp_t(core_rsp_t)
+  ) u_l1 (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .rsp_req_i        (rsp_req),
+    .rsp_id_i         (rsp_id),
+    .rsp_grant_i      (rsp_grant),
+    .rsp_has_data_i   (rsp_has_data),
+    .rsp_idx_o        (rsp_idx),
+    .rsp_line_i       (buffer_q[rsp_idx]),
+    .rsp_valid_o      (rsp_valid_o),
+    .rsp_o            (rsp_o),
+    .rsp_ready_i      (rsp_ready_i),
+    .rsp_done_o       (rsp_done),
+    .rsp_done_grant_o (rsp_done_grant),
+    .probe_req_i      (probe_req),
+    .probe_kind_i     (probe_kind),
+    .probe_valid_o    (probe_valid_o),
+    .probe_idx_o      (probe_idx),
+    .probe_kind_o     (probe_o.kind),
+    .probe_ready_i    (probe_ready_i),
+    .probe_done_i     (probe_done_i.valid),
+    .probe_locked_o   (probe_locked),
+    .probe_sent_o     (probe_sent),
+    .probe_done_o     (probe_done),
+    .probe_done_kind_o(probe_done_kind)
   );
 
-  assign probe_idx      = probe_lock_q ? probe_idx_q : probe_pick;
-  assign probe_cur_kind = probe_lock_q ? probe_kind_q : probe_kind[probe_pick];
-  assign probe_valid_o  = probe_lock_q || probe_pick_valid;
-  assign probe_fire     = probe_valid_o && probe_ready_i;
-  assign probe_o.addr   = addr_of[probe_idx];
-  assign probe_o.way    = view[probe_idx].way;
-  assign probe_o.kind   = probe_cur_kind;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      probe_lock_q <= 1'b0;
-      probe_idx_q  <= '0;
-      probe_kind_q <= PROBE_INVALIDATE;
-    end else begin
-      probe_lock_q <= probe_valid_o && !probe_ready_i;
-      probe_idx_q  <= probe_idx;
-      probe_kind_q <= probe_cur_kind;
-    end
-  end
-
-  always_comb begin
-    probe_locked = '0;
-    probe_sent   = '0;
-    if (probe_lock_q) begin
-      probe_locked[probe_idx_q] = 1'b1;
-    end
-    if (probe_fire) begin
-      probe_sent[probe_idx] = 1'b1;
-    end
-  end
-
-  // Outstanding probes in the order sent; an entry has at most one
-  localparam int unsigned ProbeSlotBits = $clog2(Entries);
-  typedef logic [ProbeSlotBits-1:0] probe_slot_t;
-  typedef logic [ProbeSlotBits:0] probe_count_t;
-
-  entry_idx_t [Entries-1:0] pending_idx_q;
-  probe_kind_e [Entries-1:0] pending_kind_q;
-  probe_slot_t pending_head_q;
-  probe_slot_t pending_tail_q;
-  probe_count_t pending_count_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pending_idx_q   <= '0;
-      pending_kind_q  <= '{default: PROBE_INVALIDATE};
-      pending_head_q  <= '0;
-      pending_tail_q  <= '0;
-      pending_count_q <= '0;
-    end else begin
-      if (probe_fire) begin
-        pending_idx_q[pending_tail_q] <= probe_idx;
-        pending_kind_q[pending_tail_q] <= probe_cur_kind;
-        pending_tail_q <= (32'(pending_tail_q) == Entries - 1) ? '0 : pending_tail_q + 1'b1;
-      end
-      if (probe_done_i.valid) begin
-        pending_head_q <= (32'(pending_head_q) == Entries - 1) ? '0 : pending_head_q + 1'b1;
-      end
-      pending_count_q <= pending_count_q + probe_count_t'(probe_fire) -
-          probe_count_t'(probe_done_i.valid);
-    end
-  end
-
-  assign probe_done_kind = pending_kind_q[pending_head_q];
-
-  always_comb begin
-    probe_done = '0;
-    if (probe_done_i.valid) begin
-      probe_done[pending_idx_q[pending_head_q]] = 1'b1;
-    end
-  end
+  assign rsp_addr_o   = addr_of[rsp_idx];
+  assign probe_o.addr = addr_of[probe_idx];
+  assign probe_o.way  = view[probe_idx].way;
 
   // ---------------------------------------------------------------------------
   // Fills into the data array
@@ -874,7 +739,9 @@ module tst_mshr_file #(
     else $error("tst_mshr_file: push on ring %0d for a busy line", r);
     a_inject_not_behind_data :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      req_inject_valid_o[r] |-> !queued_i[r][queued_group(req_inject_o[r].addr)])
+      req_inject_valid_o[r] |-> !queued_i[r][queued_group(
+        req_inject_o[r].addr
+    )])
     else $error("tst_mshr_file: request on ring %0d behind a queued data message", r);
     a_inject_not_busy :
     assert property (@(posedge clk_i) disable iff (!rst_ni) req_inject_valid_o[r] |-> !inject_busy)
@@ -901,10 +768,6 @@ module tst_mshr_file #(
     end
   end
 
-  a_probe_fifo :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    32'(pending_count_q) <= Entries && (!probe_done_i.valid || pending_count_q != '0))
-  else $error("tst_mshr_file: probe done with no probe outstanding");
   a_load_data_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_data_valid_i |-> load_busy_q)
   else $error("tst_mshr_file: line load data with no load outstanding");
