@@ -72,14 +72,12 @@ module tst_mshr_entry #(
   localparam int unsigned Merges = CFG.MERGES;
   localparam int unsigned SlotBits = (Merges > 1) ? $clog2(Merges) : 1;
   localparam int unsigned CountBits = $clog2(Merges + 1);
-  localparam int unsigned SumBits = TokenBits + 2;
   localparam token_count_t AllTokens = token_count_t'(TokensPerLine);
   // A reads-only hand-on of all 16 tokens keeps P and one more token
   localparam token_count_t KeptTokens = token_count_t'(2);
 
   typedef logic [SlotBits-1:0] slot_t;
   typedef logic [CountBits-1:0] count_t;
-  typedef logic [SumBits-1:0] token_sum_t;
 
   typedef enum logic [2:0] {
     PHASE_IDLE    = 3'd0,
@@ -145,17 +143,28 @@ module tst_mshr_entry #(
 
   mshr_view_t view_q, view_d;
 
-  // Busy line compare
+  // Busy line compare on the registered stages. The file holds back an offer
+  // whose line is in stage 0, which is this cycle's ring input.
   logic busy_match;
+  logic busy_any;
 
   always_comb begin
     busy_match = 1'b0;
-    for (int s = 0; s < SnoopStages; s++) begin
+    for (int s = 1; s < SnoopStages; s++) begin
       if (busy_i[s].valid && busy_i[s].addr == addr_q) begin
         busy_match = 1'b1;
       end
     end
   end
+
+  assign busy_any = busy_match || (busy_i[0].valid && busy_i[0].addr == addr_q);
+
+  // Takes of this cycle, decided by the stop in the last one
+  logic tok_hit;
+  logic data_hit;
+
+  assign tok_hit  = take_tok.valid;
+  assign data_hit = take_data.valid;
 
   // Decisions on the registered state
   stop_id_t home;
@@ -180,15 +189,19 @@ module tst_mshr_entry #(
 
   assign outstanding = phase_q inside {PHASE_COLLECT, PHASE_RESPOND, PHASE_FINISH, PHASE_HANDON};
 
-  // The entry is a requestor from the cycle its request is injected, and takes in that cycle
-  assign taking = outstanding || (phase_q == PHASE_INJECT && inject_done_i);
+  // The stop takes for the entry from the cycle its request is injected, and
+  // the take arrives a cycle later, when the entry is outstanding
+  assign taking = outstanding;
   assign rec_any = rec_fdest_q != stop_id_i;
   assign home = line_home(CFG, addr_q);
 
   // Passive forwarding of a GETM or COLLECT that lacks P
   assign fwd_due = phase_q == PHASE_COLLECT && kind_q != REQ_GETS && !prio_q && rec_store_q &&
       rec_any && tokens_q != '0;
-  assign fwd_ready = fwd_due && !l1_present_q && !probe_wait_q && !probe_locked_i && !busy_match;
+  // A take arriving now changes the tokens and P from the next cycle on, so
+  // the forward is not offered in its cycle
+  assign fwd_ready = fwd_due && !l1_present_q && !probe_wait_q && !probe_locked_i && !busy_match &&
+      !tok_hit && !data_hit;
 
   // What the completed line keeps
   assign send_all = rec_any && (rec_store_q || (prio_q && tokens_q != AllTokens));
@@ -197,8 +210,10 @@ module tst_mshr_entry #(
   assign need_inv = kept_tokens == '0 && l1_present_q;
   assign need_down = !need_inv && kept_tokens != AllTokens && l1_unique_q;
   assign finish_need = kind_q != REQ_COLLECT && (need_inv || need_down);
+  // A take decided in the cycle before the freeze can still arrive in the first
+  // hand-on cycle; it sends the entry back to FINISH
   assign handon_ready = phase_q == PHASE_HANDON && !finish_need && !buf_fill_q &&
-      !(rearm_q && head_ok) && !busy_match;
+      !(rearm_q && head_ok) && !busy_match && !tok_hit && !data_hit;
 
   // Head of the L1 queue
   assign head_kind = kinds_q[head_q];
@@ -278,124 +293,68 @@ module tst_mshr_entry #(
     tag_o.state.l1_unique = l1_unique_q;
   end
 
-  // Takes
-  logic tok_hit;
-  logic data_hit;
-  logic tok_whole;
-  logic data_whole;
-  logic prio_in;
-  logic dirty_in;
-  logic data_in;
-  logic prio_gained;
-  logic tok_allowed;
-  logic data_allowed;
-  token_sum_t token_sum;
-  logic overflow;
-  logic pushed_all;
+  // Takes and records
+  logic         prio_in;
+  logic         dirty_in;
+  logic         data_in;
+  token_count_t merged_tokens;
+  logic         overflow;
+  logic         unexpected;
+  stop_id_t     merged_fdest;
+  logic         merged_store;
+  logic         pushed_all;
 
-  assign tok_hit = take_tok.valid;
-  assign data_hit = take_data.valid;
-  assign tok_whole = tok_hit && !take_tok.copy;
-  assign data_whole = data_hit && !take_data.copy;
-  assign prio_in = (tok_whole && take_tok.prio) || (data_whole && take_data.prio);
-  assign dirty_in = (tok_whole && take_tok.dirty) || (data_whole && take_data.dirty);
-  assign data_in = data_hit && take_data.has_data && kind_q != REQ_COLLECT && taking;
-  assign prio_gained = prio_in && !prio_q && taking;
+  // Check a take against the view the stop decided from: last cycle's view with
+  // last cycle's takes applied
+  // Only the take flags are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  mshr_view_t   seen_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Check a take against the view the stop decided from
-  function automatic logic take_ok(logic valid, logic copy, logic has_data, logic prio, logic dirty,
-                                   logic to_self, logic take_all, logic take_prio, logic take_copy);
-    if (!valid) begin
-      return 1'b1;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_q <= '0;
+    end else begin
+      seen_q <= view_after_take(view_q, take_tok, take_data);
     end
-    if (copy) begin
-      return take_copy && has_data;
-    end
-    if (dirty && !prio) begin
-      return 1'b0;
-    end
-    if (take_all) begin
-      return 1'b1;
-    end
-    // without P only a data message with P, or one that ends here, is taken whole
-    return take_prio && has_data && (prio || to_self);
-  endfunction
+  end
 
-  assign tok_allowed = take_ok(
-      tok_hit,
-      take_tok.copy,
-      take_tok.has_data,
-      take_tok.prio,
-      take_tok.dirty,
-      1'b0,
-      view_q.take_all,
-      view_q.take_prio,
-      view_q.take_copy
-  ) && !(tok_hit && take_tok.has_data);
-  assign data_allowed = take_ok(
-      data_hit,
-      take_data.copy,
-      take_data.has_data,
-      take_data.prio,
-      take_data.dirty,
-      take_data.dest == stop_id_i && take_data.fdest == stop_id_i,
-      view_q.take_all,
-      view_q.take_prio,
-      view_q.take_copy
+  tst_mshr_merge #(
+    .CFG(CFG)
+  ) u_merge (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .stop_id_i       (stop_id_i),
+    .ring_i          (ring_q),
+    .home_i          (home),
+    .kind_i          (kind_q),
+    .outstanding_i   (taking),
+    .tokens_i        (tokens_q),
+    .prio_i          (prio_q),
+    .rec_fdest_i     (rec_fdest_q),
+    .rec_store_i     (rec_store_q),
+    .seen_take_all_i (seen_q.take_all),
+    .seen_take_prio_i(seen_q.take_prio),
+    .seen_take_copy_i(seen_q.take_copy),
+    .take_tok_i      (take_tok),
+    .take_data_i     (take_data),
+    .record_i        (record),
+    .prio_in_o       (prio_in),
+    .dirty_in_o      (dirty_in),
+    .data_in_o       (data_in),
+    .tokens_o        (merged_tokens),
+    .overflow_o      (overflow),
+    .unexpected_o    (unexpected),
+    .fdest_o         (merged_fdest),
+    .store_o         (merged_store)
   );
 
-  // A passive forward sends every token held before this cycle's takes
-  assign pushed_all = phase_q == PHASE_COLLECT && out_done_i;
-
-  always_comb begin
-    token_sum = pushed_all ? '0 : token_sum_t'(tokens_q);
-    if (tok_hit) begin
-      token_sum = token_sum + (take_tok.copy ? token_sum_t'(1) : token_sum_t'(take_tok.tokens));
-    end
-    if (data_hit) begin
-      token_sum = token_sum + (take_data.copy ? token_sum_t'(1) : token_sum_t'(take_data.tokens));
-    end
-  end
-
-  assign overflow = taking && token_sum > token_sum_t'(TokensPerLine);
-
   assign err_overflow_o = overflow;
-  assign err_unexpected_o = (tok_hit || data_hit) &&
-      (!taking || !tok_allowed || !data_allowed || (prio_in && prio_q) ||
-       (tok_whole && take_tok.prio && data_whole && take_data.prio));
+  assign err_unexpected_o = unexpected;
 
-  // Record merge: records and whole takes widen fdest, writes set store-pending
-  function automatic stop_id_t further(logic ring, stop_id_t self, stop_id_t a, stop_id_t b);
-    return (ring_distance(ring, self, b) > ring_distance(ring, self, a)) ? b : a;
-  endfunction
-
-  function automatic logic beyond(logic ring, stop_id_t self, stop_id_t stop);
-    return ring_distance(ring, self, stop) != '0;
-  endfunction
-
-  // Only a whole data message brings requestors; a return names the memory stop as dest
-  // and fdest, and the memory stop is no requestor
-  logic data_requestors;
-  stop_id_t merged_fdest;
-  logic merged_store;
-
-  assign data_requestors = data_whole && taking && take_data.dest != home;
-
-  always_comb begin
-    // On taking P, earlier records are dropped and only the message's requestors count
-    merged_fdest = prio_gained ? stop_id_i : rec_fdest_q;
-    merged_store = prio_gained ? 1'b0 : rec_store_q;
-    if (record.valid && outstanding && !prio_gained) begin
-      merged_fdest = further(ring_q, stop_id_i, merged_fdest, record.source);
-      merged_store = merged_store || record.write;
-    end
-    if (data_requestors) begin
-      merged_fdest = further(ring_q, stop_id_i, merged_fdest, take_data.dest);
-      merged_fdest = further(ring_q, stop_id_i, merged_fdest, take_data.fdest);
-      merged_store = merged_store ||
-          (take_data.store_pending && beyond(ring_q, stop_id_i, merged_fdest));
-    end
-  end
+  // A passive forward sends every token held. It is never offered in a cycle
+  // with a take, so the push only clears the sum, after the adders.
+  assign pushed_all = phase_q == PHASE_COLLECT && out_done_i;
 
   // Completion on the next state
   logic complete_d;
@@ -468,7 +427,7 @@ module tst_mshr_entry #(
 
     // Takes and records
     if (taking) begin
-      tokens_d = overflow ? AllTokens : token_count_t'(token_sum);
+      tokens_d = pushed_all ? '0 : merged_tokens;
       prio_d = prio_q || prio_in;
       dirty_d = dirty_q || dirty_in;
       rec_fdest_d = merged_fdest;
@@ -590,7 +549,7 @@ module tst_mshr_entry #(
           phase_d = PHASE_COLLECT;
           in_flight_d = 1'b1;
           back_d = 1'b0;
-        end else if (kind_q == REQ_COLLECT && tokens_q == '0 && !busy_match) begin
+        end else if (kind_q == REQ_COLLECT && tokens_q == '0 && !busy_any) begin
           // the victim answered a request with everything, nothing is left to collect
           phase_d = PHASE_IDLE;
         end
@@ -626,7 +585,7 @@ module tst_mshr_entry #(
       end
 
       PHASE_HANDON: begin
-        if (finish_need || buf_fill_q || (rearm_q && head_ok)) begin
+        if (finish_need || buf_fill_q || (rearm_q && head_ok) || tok_hit || data_hit) begin
           phase_d = PHASE_FINISH;
         end else if (out_done_i) begin
           if (rearm_q) begin
@@ -747,6 +706,9 @@ module tst_mshr_entry #(
   assign addr_o      = addr_q;
 
 `ifndef SYNTHESIS
+  a_forward_without_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pushed_all |-> !(tok_hit || data_hit))
+  else $error("tst_mshr_entry: passive forward in a cycle with a take");
   a_tokens_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tokens_q <= AllTokens)
   else $error("tst_mshr_entry: %0d tokens", tokens_q);
