@@ -212,6 +212,8 @@ module tst_mshr_file #(
   logic active_q;
   logic alloc_fire;
   logic collect_fire;
+  logic collect_busy;
+  logic collect_dropped;
 
   always_comb begin
     low_free  = '0;
@@ -228,14 +230,33 @@ module tst_mshr_file #(
     end
   end
 
-  assign any_free        = |free;
-  assign two_free        = |(free & (free - 1'b1));
+  assign any_free = |free;
+  assign two_free = |(free & (free - 1'b1));
+
+  // A COLLECT waits while a request for its line is in the snoop pipeline,
+  // because that request decides from the victim entry and not from the MSHR.
+  // One whose victim a snoop claimed meanwhile is taken and dropped.
+  always_comb begin
+    collect_busy = 1'b0;
+    for (int r = 0; r < MaxRings; r++) begin
+      for (int s = 0; s < SnoopStages; s++) begin
+        collect_busy |= busy_i[r][s].valid && busy_i[r][s].addr == collect_i.addr;
+      end
+    end
+    collect_dropped = 1'b0;
+    for (int v = 0; v < CFG.VICTIMS; v++) begin
+      if (collect_i.victim == victim_idx_t'(v)) begin
+        collect_dropped = collect_valid_i && !victim_view_i[v].unsent;
+      end
+    end
+  end
 
   // With one entry left the two sides take turns; nothing is taken in reset
-  assign alloc_ready_o   = active_q && (two_free || (any_free && !turn_q));
-  assign collect_ready_o = active_q && (two_free || (any_free && turn_q));
-  assign alloc_fire      = alloc_valid_i && alloc_ready_o;
-  assign collect_fire    = collect_valid_i && collect_ready_o;
+  assign alloc_ready_o = active_q && (two_free || (any_free && !turn_q));
+  assign collect_ready_o = active_q &&
+      (collect_dropped || (!collect_busy && (two_free || (any_free && turn_q))));
+  assign alloc_fire = alloc_valid_i && alloc_ready_o;
+  assign collect_fire = collect_valid_i && collect_ready_o && !collect_dropped;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

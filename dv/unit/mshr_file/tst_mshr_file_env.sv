@@ -44,6 +44,7 @@ module tst_mshr_file_env #(
   logic collect_valid;
   mshr_alloc_t collect;
   logic collect_ready;
+  victim_view_t [CFG.VICTIMS-1:0] victim_view;
   mshr_take_t [MaxRings-1:0] take_tok;
   mshr_take_t [MaxRings-1:0] take_data;
   req_back_t [MaxRings-1:0] req_back;
@@ -74,6 +75,22 @@ module tst_mshr_file_env #(
   error_event_t error;
   event_pulses_t events;
 
+  // The evict entry behind an offered COLLECT is shown unsent, as no snoop
+  // here claims a victim
+  always_comb begin
+    victim_view = '0;
+    for (int v = 0; v < int'(CFG.VICTIMS); v++) begin
+      if (collect_valid && int'(collect.victim) == v) begin
+        victim_view[v].valid = 1'b1;
+        victim_view[v].unsent = 1'b1;
+        victim_view[v].prepared = 1'b1;
+        victim_view[v].addr = collect.addr;
+        victim_view[v].way = collect.way;
+        victim_view[v].state = collect.state;
+      end
+    end
+  end
+
   tst_mshr_file #(
     .CFG(CFG)
   ) u_dut (
@@ -101,7 +118,7 @@ module tst_mshr_file_env #(
     .holder_i          (holder),
     .busy_i            (busy),
     .queued_i          ('0),
-    .victim_view_i     ('0),
+    .victim_view_i     (victim_view),
     .req_inject_valid_o(inject_valid),
     .req_inject_o      (inject),
     .req_inject_ready_i(inject_ready),
