@@ -137,6 +137,8 @@ module tst_snoop_engine #(
   snoop_desc_t      pipe_push;
   logic             pipe_answer;
   victim_event_t    victim_pushed;
+  logic             evict_live;
+  logic             evict_queue_ready;
 
   tst_snoop_pipe #(
     .CFG           (CFG),
@@ -200,9 +202,9 @@ module tst_snoop_engine #(
     .mshr_out_valid_i (mshr_out_valid_i),
     .mshr_out_i       (mshr_out_i),
     .mshr_out_ready_o (mshr_out_ready_o),
-    .evict_out_valid_i(evict_out_valid_i),
+    .evict_out_valid_i(evict_out_valid_i && evict_live),
     .evict_out_i      (evict_out_i),
-    .evict_out_ready_o(evict_out_ready_o),
+    .evict_out_ready_o(evict_queue_ready),
     .victim_pushed_o  (victim_pushed),
     .busy_i           (busy_o),
     .open_free_valid_i(open_free_valid),
@@ -261,6 +263,19 @@ module tst_snoop_engine #(
     .free_wr_ready_i    (!pipe_tag_wr.valid)
   );
 
+  // The evict unit holds a victim message until it is taken. One whose entry
+  // a snoop claimed while it waited is taken here and not queued.
+  always_comb begin
+    evict_live = 1'b0;
+    for (int i = 0; i < CFG.VICTIMS; i++) begin
+      if (evict_out_i.victim == victim_idx_t'(i)) begin
+        evict_live = victim_view_i[i].unsent;
+      end
+    end
+  end
+
+  assign evict_out_ready_o = evict_live ? evict_queue_ready : evict_out_valid_i;
+
   // The line of a data message sent a cycle early
   assign data_payload_o = data_rd_i;
 
@@ -277,28 +292,5 @@ module tst_snoop_engine #(
     events_o.snoop_response = pipe_answer;
     events_o.ret            = ret_i.valid;
   end
-
-`ifndef SYNTHESIS
-  // The evict unit withdraws a push whose victim a snoop has claimed, so the
-  // push that is taken is always for an entry that is still unsent
-  logic evict_taken_unsent;
-  always_comb begin
-    evict_taken_unsent = 1'b0;
-    for (int i = 0; i < CFG.VICTIMS; i++) begin
-      if (evict_out_i.victim == victim_idx_t'(i)) begin
-        evict_taken_unsent = victim_view_i[i].unsent;
-      end
-    end
-  end
-
-  a_evict_push_unsent :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    evict_out_valid_i && evict_out_ready_o |-> evict_taken_unsent)
-  else
-    $error(
-      "tst_snoop_engine: evict push for victim %0d, which a snoop already answered",
-      evict_out_i.victim
-    );
-`endif
 
 endmodule

@@ -262,7 +262,8 @@ module snoop_harness #(
   int               n_merge_prio;
   int               n_merge_hand_on;
   int               n_turn;
-  int               n_withdrawn;
+  int               n_claim_on_offer;
+  int               n_dropped;
   int               n_probe;
   int               n_unit_push;
   int               n_free;
@@ -335,6 +336,11 @@ module snoop_harness #(
       end
     end
     return q;
+  endfunction
+
+  // A push whose victim the view shows claimed is taken and not queued
+  function automatic bit evict_live();
+    return victim_view[evict_out.victim].unsent;
   endfunction
 
   function automatic void fail(string what);
@@ -666,12 +672,10 @@ module snoop_harness #(
         exp_claim               = '{valid: 1'b1, idx: 3'(v)};
         if (trace) $display("[ring %0d cycle %0d] claim victim %0d line %0d", RING, cycle, v, line);
         n_claim++;
-        // The evict unit withdraws its own push for the entry
+        // The evict unit keeps its push for the entry on offer, and the
+        // engine drops it once the view shows the claim
         if (evict_out_valid && int'(evict_out.victim) == v) begin
-          evict_out_valid <= 1'b0;
-          victims[v].pushed = 1'b0;
-          lines[line].push_pending = 1'b0;
-          n_withdrawn++;
+          n_claim_on_offer++;
         end
       end
       if (id >= 0) begin
@@ -1140,7 +1144,7 @@ module snoop_harness #(
       if (events.snoop_response !== exp_answer) fail("snoop_response event mismatch");
       if (events.ret !== ret.valid) fail("ret event mismatch");
       if (error.valid) fail($sformatf("engine reported error %p", error));
-      if (exp_push && (mshr_out_ready || evict_out_ready)) begin
+      if (exp_push && (mshr_out_ready || (evict_out_ready && evict_live()))) begin
         fail("unit push offered in a cycle the pipeline pushes");
       end
 
@@ -1174,7 +1178,18 @@ module snoop_harness #(
         lines[line].push_pending = 1'b0;
         mshr_out_valid <= 1'b0;
       end
-      if (evict_out_valid && evict_out_ready) begin
+      if (evict_out_valid && evict_out_ready && !evict_live()) begin
+        int line;
+        line = find_line(evict_out.addr);
+        if (!victims[evict_out.victim].claimed) fail("evict push dropped for an unclaimed victim");
+        if (trace)
+          $display("[ring %0d cycle %0d] evict push dropped victim %0d", RING, cycle,
+                   evict_out.victim);
+        victims[evict_out.victim].pushed = 1'b0;
+        lines[line].push_pending = 1'b0;
+        evict_out_valid <= 1'b0;
+        n_dropped++;
+      end else if (evict_out_valid && evict_out_ready) begin
         int line;
         int id;
         int v;
@@ -1744,7 +1759,8 @@ module snoop_harness #(
     n_merge_prio = 0;
     n_merge_hand_on = 0;
     n_turn = 0;
-    n_withdrawn = 0;
+    n_claim_on_offer = 0;
+    n_dropped = 0;
     n_probe = 0;
     n_unit_push = 0;
     n_free = 0;

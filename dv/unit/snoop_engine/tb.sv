@@ -129,6 +129,16 @@ module tb;
       need(1, "cycles with a queued data line", g_ring[1].u_harness.n_queued_group, 1);
     end
 
+    for (int r = 0; r < Rings; r++) begin
+      if (r == 0) begin
+        $display("ring 0: %0d victims claimed on offer, %0d evict pushes dropped",
+                 g_ring[0].u_harness.n_claim_on_offer, g_ring[0].u_harness.n_dropped);
+      end else begin
+        $display("ring 1: %0d victims claimed on offer, %0d evict pushes dropped",
+                 g_ring[1].u_harness.n_claim_on_offer, g_ring[1].u_harness.n_dropped);
+      end
+    end
+
     g_ring[0].u_harness.print_latency();
     g_ring[1].u_harness.print_latency();
 
