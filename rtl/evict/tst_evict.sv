@@ -3,9 +3,12 @@
 // the tags, back-invalidates the L1 and captures the line when it holds P,
 // and is then prepared. A prepared entry that no snoop has claimed sends its
 // tokens home (with P and the line when it holds all 16) or, holding P with
-// fewer than 16, hands them to a COLLECT in the MSHR file. A handed entry is
-// still answered from until its COLLECT is injected. It frees once its
-// buffered line is no longer read by any message.
+// fewer than 16, hands them to a COLLECT in the MSHR file. An offer is raised
+// only while its line is out of the snoop pipeline and held until taken; the
+// taker waits while the line is busy and drops an offer whose entry a snoop
+// has claimed meanwhile. A handed entry is still answered from until its
+// COLLECT is injected. It frees once its buffered line is no longer read by
+// any message.
 module tst_evict #(
   parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
   parameter type ring_req_t = tst_pkg::ring_req_t
@@ -100,6 +103,8 @@ module tst_evict #(
   victim_idx_t capture_held_idx_q;
   logic collect_held_q;
   victim_idx_t collect_held_idx_q;
+  logic [MaxRings-1:0] out_held_q;
+  victim_idx_t [MaxRings-1:0] out_held_idx_q;
   victim_idx_t [Entries-1:0] probe_order_q;
   fifo_ptr_t probe_head_q;
   fifo_ptr_t probe_tail_q;
@@ -110,6 +115,7 @@ module tst_evict #(
   logic [Entries-1:0] all_tokens;
   logic [Entries-1:0] holds_prio;
   logic [Entries-1:0] free_now;
+  logic [Entries-1:0] on_offer;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -136,7 +142,7 @@ module tst_evict #(
       ready_to_send[i] = prepared[i] && !entry_q[i].handed && !entry_q[i].sent &&
           !entry_q[i].claimed && !line_busy[i];
       free_now[i] = prepared[i] && (entry_q[i].sent || entry_q[i].claimed) &&
-          !entry_q[i].release_wait;
+          !entry_q[i].release_wait && !on_offer[i];
     end
   end
 
@@ -226,6 +232,7 @@ module tst_evict #(
   // Token and data messages home, one per ring
   logic [MaxRings-1:0][VictimIdxBits:0] out_pick;
   logic [MaxRings-1:0][Entries-1:0] out_wanted;
+  victim_idx_t [MaxRings-1:0] out_idx;
 
   always_comb begin
     for (int r = 0; r < MaxRings; r++) begin
@@ -234,14 +241,15 @@ module tst_evict #(
             (line_ring(CFG, entry_q[i].addr) == 1'(r));
       end
       out_pick[r] = first_entry(out_wanted[r]);
+      out_idx[r]  = out_held_q[r] ? out_held_idx_q[r] : out_pick[r][VictimIdxBits-1:0];
     end
   end
 
   always_comb begin
     for (int r = 0; r < MaxRings; r++) begin
       victim_idx_t idx;
-      idx = out_pick[r][VictimIdxBits-1:0];
-      out_valid_o[r] = out_pick[r][VictimIdxBits];
+      idx = out_idx[r];
+      out_valid_o[r] = out_held_q[r] || out_pick[r][VictimIdxBits];
       out_o[r] = '0;
       out_o[r].addr = entry_q[idx].addr;
       out_o[r].dest = line_home(CFG, entry_q[idx].addr);
@@ -271,9 +279,8 @@ module tst_evict #(
     end
   end
 
-  // A collect shown and not taken stays shown, unless its line turns busy
   assign collect_pick = first_entry(collect_wanted);
-  assign collect_keep = collect_held_q && collect_wanted[collect_held_idx_q];
+  assign collect_keep = collect_held_q;
   assign collect_idx = collect_keep ? collect_held_idx_q : collect_pick[VictimIdxBits-1:0];
   assign collect_valid_o = collect_keep || collect_pick[VictimIdxBits];
 
@@ -296,6 +303,8 @@ module tst_evict #(
       capture_held_idx_q <= '0;
       collect_held_q <= 1'b0;
       collect_held_idx_q <= '0;
+      out_held_q <= '0;
+      out_held_idx_q <= '0;
     end else begin
       inval_held_q <= tag_upd_valid_o && !tag_upd_ready_i;
       inval_held_idx_q <= inval_idx;
@@ -305,6 +314,18 @@ module tst_evict #(
       capture_held_idx_q <= capture_idx;
       collect_held_q <= collect_valid_o && !collect_ready_i;
       collect_held_idx_q <= collect_idx;
+      out_held_q <= out_valid_o & ~out_ready_i;
+      out_held_idx_q <= out_idx;
+    end
+  end
+
+  // An entry on offer stays until the offer is taken, so the payload holds
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      on_offer[i] = collect_held_q && collect_held_idx_q == victim_idx_t'(i);
+      for (int r = 0; r < MaxRings; r++) begin
+        on_offer[i] |= out_held_q[r] && out_held_idx_q[r] == victim_idx_t'(i);
+      end
     end
   end
 
@@ -420,14 +441,15 @@ module tst_evict #(
         entry_q[capture_done_i.idx].capture_wait <= 1'b0;
       end
 
+      // The taker drops an offer whose entry was claimed while it waited
       for (int r = 0; r < MaxRings; r++) begin
-        if (out_valid_o[r] && out_ready_i[r]) begin
-          entry_q[out_pick[r][VictimIdxBits-1:0]].sent <= 1'b1;
-          entry_q[out_pick[r][VictimIdxBits-1:0]].release_wait <= out_o[r].data_src == SRC_VICTIM;
+        if (out_valid_o[r] && out_ready_i[r] && !entry_q[out_idx[r]].claimed) begin
+          entry_q[out_idx[r]].sent <= 1'b1;
+          entry_q[out_idx[r]].release_wait <= out_o[r].data_src == SRC_VICTIM;
         end
       end
 
-      if (collect_valid_o && collect_ready_i) begin
+      if (collect_valid_o && collect_ready_i && !entry_q[collect_idx].claimed) begin
         entry_q[collect_idx].handed <= 1'b1;
         entry_q[collect_idx].release_wait <= 1'b1;
       end
@@ -488,11 +510,11 @@ module tst_evict #(
     out_send_mask = '0;
     collect_send_mask = '0;
     for (int r = 0; r < MaxRings; r++) begin
-      if (out_valid_o[r] && out_ready_i[r]) begin
-        out_send_mask[out_pick[r][VictimIdxBits-1:0]] = 1'b1;
+      if (out_valid_o[r] && out_ready_i[r] && !entry_q[out_idx[r]].claimed) begin
+        out_send_mask[out_idx[r]] = 1'b1;
       end
     end
-    if (collect_valid_o && collect_ready_i) begin
+    if (collect_valid_o && collect_ready_i && !entry_q[collect_idx].claimed) begin
       collect_send_mask[collect_idx] = 1'b1;
     end
     for (int i = 0; i < Entries; i++) begin
@@ -541,6 +563,22 @@ module tst_evict #(
       tag_upd_o
   )))
   else $error("tag invalidation changed before it was accepted");
+  a_collect_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (collect_valid_o && !collect_ready_i) |=> (collect_valid_o && $stable(
+      collect_o
+  )))
+  else $error("COLLECT offer changed before it was accepted");
+
+  for (genvar r = 0; r < MaxRings; r++) begin : g_out_check
+    a_out_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (out_valid_o[r] && !out_ready_i[r]) |=> (out_valid_o[r] && $stable(
+        out_o[r]
+    )))
+    else $error("home message on ring %0d changed before it was accepted", r);
+  end
+
   logic [MaxRings-1:0] collect_injected;
   logic [MaxRings-1:0][Entries-1:0] collect_owner;
 

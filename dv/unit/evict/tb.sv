@@ -35,6 +35,8 @@ module tb;
   logic collect_valid_o;
   mshr_alloc_t collect_o;
   logic collect_ready_i;
+  logic [MaxRings-1:0] out_room;
+  logic collect_room;
   logic [MaxRings-1:0] req_inject_valid_i;
   ring_req_t [MaxRings-1:0] req_inject_i;
   logic [MaxRings-1:0] req_inject_ready_i;
@@ -151,6 +153,7 @@ module tb;
   int unsigned collects_sent = 0;
   int unsigned collects_dropped = 0;
   int unsigned claims = 0;
+  int unsigned offers_dropped = 0;
   int unsigned freed = 0;
 
   function automatic bit model_prepared(int i);
@@ -184,6 +187,38 @@ module tb;
   // ---------------------------------------------------------------------------
   // Neighbour models
   // ---------------------------------------------------------------------------
+  // The takers wait while the offered line is in the snoop pipeline, and take
+  // and drop an offer whose entry a snoop claimed while it waited
+  always_comb begin
+    for (int r = 0; r < MaxRings; r++) begin
+      bit busy;
+      busy = 1'b0;
+      for (int q = 0; q < MaxRings; q++) begin
+        for (int s = 0; s < SnoopStages; s++) begin
+          busy |= busy_i[q][s].valid && busy_i[q][s].addr == out_o[r].addr;
+        end
+      end
+      out_ready_i[r] = !view_o[out_o[r].victim].unsent || (out_room[r] && !busy);
+    end
+  end
+
+  always_comb begin
+    bit busy;
+    busy = 1'b0;
+    for (int q = 0; q < MaxRings; q++) begin
+      for (int s = 0; s < SnoopStages; s++) begin
+        busy |= busy_i[q][s].valid && busy_i[q][s].addr == collect_o.addr;
+      end
+    end
+    collect_ready_i = !view_o[collect_o.victim].unsent || (collect_room && !busy);
+  end
+
+  // Offers of the last cycle that were not taken
+  bit [MaxRings-1:0] out_waiting;
+  out_desc_t [MaxRings-1:0] out_waited;
+  bit collect_waiting;
+  mshr_alloc_t collect_waited;
+
   victim_req_t victim_queue[$];
   bit victim_shown;
   int probe_done_idx;
@@ -239,6 +274,8 @@ module tb;
           (|out_valid_o) || collect_valid_o) begin
         fail("a valid or ready output is high in reset");
       end
+      out_waiting = '0;
+      collect_waiting = 1'b0;
     end else begin
       cycle_step();
     end
@@ -260,7 +297,7 @@ module tb;
     // Entries done as of the last edge free at this one
     for (int k = 0; k < Victims; k++) begin
       freeing[k] = model[k].valid && model_prepared(k) && (model[k].sent || model[k].claimed) &&
-          model[k].releases_due == 0;
+          model[k].releases_due == 0 && !waiting_offer(k);
     end
 
     // Taking a victim into the lowest free entry
@@ -339,9 +376,26 @@ module tb;
     end
     if (capture_done_i.valid) model[capture_done_i.idx].capture_done = 1'b1;
 
-    // Messages home and collects
+    // Offers are held until taken
     for (int r = 0; r < MaxRings; r++) begin
-      if (out_valid_o[r] && out_ready_i[r]) begin
+      if (out_waiting[r] && !(out_valid_o[r] && out_o[r] == out_waited[r])) begin
+        fail($sformatf("home message for line %h withdrawn or changed on ring %0d",
+                       out_waited[r].addr, r));
+      end
+      out_waiting[r] = out_valid_o[r] && !out_ready_i[r];
+      out_waited[r]  = out_o[r];
+    end
+    if (collect_waiting && !(collect_valid_o && collect_o == collect_waited)) begin
+      fail($sformatf("COLLECT for line %h withdrawn or changed", collect_waited.addr));
+    end
+    collect_waiting = collect_valid_o && !collect_ready_i;
+    collect_waited  = collect_o;
+
+    // Messages home and collects; an offer claimed while it waited is dropped
+    for (int r = 0; r < MaxRings; r++) begin
+      if (out_valid_o[r] && out_ready_i[r] && model[out_o[r].victim].claimed) begin
+        check_drop(int'(out_o[r].victim), out_o[r].addr);
+      end else if (out_valid_o[r] && out_ready_i[r]) begin
         i = int'(out_o[r].victim);
         check_send(i, r);
         if (out_o[r].addr != model[i].addr || out_o[r].way != model[i].way ||
@@ -374,7 +428,9 @@ module tb;
         end
       end
     end
-    if (collect_valid_o && collect_ready_i) begin
+    if (collect_valid_o && collect_ready_i && model[collect_o.victim].claimed) begin
+      check_drop(int'(collect_o.victim), collect_o.addr);
+    end else if (collect_valid_o && collect_ready_i) begin
       i = int'(collect_o.victim);
       check_send(i, int'(line_ring(CFG, model[i].addr)));
       if (collect_o.kind != ALLOC_COLLECT || collect_o.addr != model[i].addr ||
@@ -455,6 +511,21 @@ module tb;
     if (!model_prepared(i)) fail($sformatf("entry %0d sent before it was prepared", i));
     if (line_busy(model[i].addr)) fail($sformatf("entry %0d sent while its line is busy", i));
     if (int'(line_ring(CFG, model[i].addr)) != r) fail("message on the wrong ring");
+  endtask
+
+  // An entry stays while an offer of it waits to be taken
+  function automatic bit waiting_offer(int i);
+    for (int r = 0; r < MaxRings; r++) begin
+      if (out_waiting[r] && int'(out_waited[r].victim) == i) return 1'b1;
+    end
+    return collect_waiting && int'(collect_waited.victim) == i;
+  endfunction
+
+  task automatic check_drop(int i, line_addr_t addr);
+    if (!model[i].valid || model[i].addr != addr || model[i].handed || model[i].sent) begin
+      fail($sformatf("entry %0d dropped after it was sent", i));
+    end
+    offers_dropped++;
   endtask
 
   task automatic check_view();
@@ -549,9 +620,9 @@ module tb;
     probe_ready_i   <= !chance(stall_probe);
     capture_ready_i <= !chance(stall_capture);
     tag_upd_ready_i <= !chance(stall_tag);
-    out_ready_i[0]  <= !chance(stall_out);
-    out_ready_i[1]  <= !chance(stall_out);
-    collect_ready_i <= !chance(stall_collect);
+    out_room[0]     <= !chance(stall_out);
+    out_room[1]     <= !chance(stall_out);
+    collect_room    <= !chance(stall_collect);
   endtask
 
   function automatic victim_req_t random_victim();
@@ -926,8 +997,8 @@ module tb;
 
   // A victim message or COLLECT that its taker refuses is still on offer when
   // a request for its line passes, as when an eviction with P crosses a
-  // request. The offer is withdrawn while the line is busy, the request takes
-  // the victim, and nothing is sent for it.
+  // request. The offer stays up while the line is busy, the request takes the
+  // victim, and the taker then drops the offer, so nothing is sent for it.
   task automatic test_offer_withdrawn();
     int i;
     line_addr_t addr;
@@ -943,20 +1014,14 @@ module tb;
       end
       wait_cycles(3);
       snoop_claim(i);
-      repeat (8) begin
-        @(posedge clk_i);
-        if (line_busy(addr) && ((collect_valid_o && collect_o.addr == addr) ||
-                                (out_valid_o[line_ring(CFG, addr)] &&
-                                 out_o[line_ring(CFG, addr)].addr == addr))) begin
-          fail($sformatf("line %h offered while it is busy", addr));
-        end
-      end
+      wait_cycles(8);
     end
     stall_out = 0;
     stall_collect = 0;
     wait_quiet(500);
-    if (claims != 2 || collects != 0 || home_data != 0) begin
-      fail($sformatf("%0d claims, %0d COLLECTs, %0d data messages", claims, collects, home_data));
+    if (claims != 2 || collects != 0 || home_data != 0 || offers_dropped != 2) begin
+      fail($sformatf("%0d claims, %0d COLLECTs, %0d data messages, %0d offers dropped", claims,
+                     collects, home_data, offers_dropped));
     end
   endtask
 
@@ -1011,8 +1076,8 @@ module tb;
     probe_ready_i = 1'b1;
     capture_ready_i = 1'b1;
     tag_upd_ready_i = 1'b1;
-    out_ready_i = '1;
-    collect_ready_i = 1'b1;
+    out_room = '1;
+    collect_room = 1'b1;
     req_inject_valid_i = '0;
     req_inject_i = '0;
     req_inject_ready_i = '1;
@@ -1030,9 +1095,9 @@ module tb;
       "random": test_random(10000);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
-    $display("%s: %0d victims, %0d home with data, %0d home tokens, %0d collects (%0d injected, %0d dropped), %0d claims",
+    $display("%s: %0d victims, %0d home with data, %0d home tokens, %0d collects (%0d injected, %0d dropped), %0d claims, %0d offers dropped",
              test_name, taken_count, home_data, home_tokens, collects, collects_sent,
-             collects_dropped, claims);
+             collects_dropped, claims, offers_dropped);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
