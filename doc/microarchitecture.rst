@@ -284,6 +284,19 @@ stop inject that COLLECT. A request that passes in between is answered from
 the entry, and the holder note it sends leaves the COLLECT with no tokens, so
 the MSHR drops it instead of injecting it.
 
+The evict unit raises a victim message or a COLLECT only in a cycle where the
+line is not busy and the entry is unclaimed, and then holds it until it is
+taken, like every other valid/ready offer. The takers do the busy check: the
+outbound queue and the MSHR file's COLLECT port refuse the offer while its line
+is in the snoop pipeline. A request that passes while the entry is on offer
+therefore claims the entry and is answered from it, and the taker then takes
+the offer and drops it, because the view shows the entry as no longer unsent.
+The entry is freed only once its offer is gone. For example, a dirty victim
+with all 16 tokens waits for a full outbound queue when a GETS for its line
+passes. The GETS gets the line and the tokens from the entry, and in the cycle
+after the claim the queue takes the victim message and discards it, even
+though it is still full.
+
 Timing contracts between units
 ------------------------------
 
