@@ -1533,8 +1533,8 @@ module tb;
           if (answer.had_copy && !probe_done_o[p].had_copy) fail("done pulse lost had_copy");
           if (probe_done_o[p].dirty && !answer.dirty) claim_writeback(item.req);
           entry = tag_mem[set_of(item.req.addr)][item.req.way];
-          if (entry.state.l1_unique || (item.req.kind == PROBE_INVALIDATE &&
-                                        entry.state.l1_present)) begin
+          if (entry.addr == item.req.addr && (entry.state.l1_unique ||
+              (item.req.kind == PROBE_INVALIDATE && entry.state.l1_present))) begin
             fail("L1 bits not cleared by the time of the done pulse");
           end
           if (answer.dirty && entry.addr == item.req.addr && data_mem[set_of(
@@ -2145,6 +2145,46 @@ module tb;
     end
   endtask
 
+  // A snoop's invalidate probe waits on a stopped probe channel while its line
+  // leaves the L1 and its way is filled with another line. The probe's L1-bit
+  // write must not land on the new line.
+  task automatic test_probe_after_refill();
+    line_addr_t a;
+    line_addr_t b;
+    int unsigned done_before;
+    int unsigned waited;
+    a = pool_line(6, 1);
+    b = pool_line(6, 2);
+    install_line(a, 2, make_state(16, 1'b1, 1'b1, 1'b0), golden_of(a));
+    give_l1(a, L1_SHARED, 1'b0, golden_of(a));
+
+    // The probe is queued but the channel is stopped
+    stall_probe = 100;
+    done_before = probes_done;
+    ask_probe(PROBER_SNOOP0, a, 2, PROBE_INVALIDATE, 1'b0);
+    wait_cycles(10);
+
+    // The line leaves the L1 and the L2, and another line fills its way
+    l1.delete(a);
+    install_line(b, 2, make_state(16, 1'b1, 1'b1, 1'b1), golden_of(b));
+    give_l1(b, L1_UNIQUE, 1'b0, golden_of(b));
+    wait_cycles(4);
+
+    // The probe goes out, finds no copy and completes
+    stall_probe = 0;
+    waited = 0;
+    while (probes_done == done_before && waited < 300) begin
+      @(posedge clk_i);
+      waited++;
+    end
+    wait_quiet(300);
+    if (probes_done == done_before) fail("probe never completed");
+    if (tag_mem[set_of(b)][2].addr != b || !tag_mem[set_of(b)][2].state.l1_present ||
+        !tag_mem[set_of(b)][2].state.l1_unique) begin
+      fail("stale probe cleared another line's L1 bits");
+    end
+  endtask
+
   task automatic test_wb_order();
     line_addr_t a;
     line_data_t value;
@@ -2317,6 +2357,7 @@ module tb;
       "writeback": test_writeback();
       "wb_order": test_wb_order();
       "wb_after_collect": test_wb_after_collect();
+      "probe_after_refill": test_probe_after_refill();
       "probe_service": test_probe_service();
       "backpressure": test_backpressure();
       "reset_mid": test_reset_mid();
