@@ -372,6 +372,16 @@ because a request for the line that passed while they waited would be recorded
 in the MSHR and change what they carry. The outbound queue and the tag array
 (for each core-side writer) therefore compute their ready without the valid.
 
+The hit pipeline follows the same rule for its allocation, the victim
+hand-over that goes with it and its merge. Stage 3 raises them only in a cycle
+where every port it needs is ready, so an allocation and its victim are taken
+together, and a request that cannot hand them over replays from stage 1 with
+nothing shown. Holding them would not work either, because a snoop that passed
+while they waited would change the token counts they carry, and the MSHR that a
+merge names can finish meanwhile. The MSHR file's
+allocate and merge ports and the evict unit's victim port therefore compute
+their ready without the valid as well.
+
 The data array answers snoop reads, core reads and line loads two cycles after
 the request or grant, and signals a victim capture done two cycles after its
 grant. Its ports are closed in the first cycle after reset. Data reads see only

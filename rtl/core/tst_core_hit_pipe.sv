@@ -4,7 +4,8 @@
 // decision, victim choice). Everything commits together in stage 3: the data
 // read, the L1-bit write, the MSHR allocation with its victim, or the merge.
 // An access that cannot commit is replayed from stage 1 with the younger
-// accesses behind it, so requests retire in acceptance order.
+// accesses behind it, so requests retire in acceptance order. Nothing is
+// offered to the MSHR file or the evict unit unless it is taken at once.
 module tst_core_hit_pipe #(
   parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
   parameter type core_req_t = tst_pkg::core_req_t,
@@ -597,9 +598,17 @@ module tst_core_hit_pipe #(
   assign data_rd_o.addr = s3_addr;
   assign data_rd_o.way = s3_q.way;
 
-  assign alloc_valid_o = go && (s3_q.action == ACT_MISS) && (!s3_victim || victim_ready_i);
-  assign victim_valid_o = go && (s3_q.action == ACT_MISS) && s3_victim && alloc_ready_i;
-  assign merge_valid_o = go && (s3_q.action == ACT_MERGE);
+  // An allocation, its victim and a merge are offered only in a cycle where
+  // they are taken. Holding them would let a snoop that passes meanwhile
+  // change the tokens they carry, so a request that cannot hand them over
+  // replays instead.
+  logic miss_go;
+
+  assign miss_go = go && (s3_q.action == ACT_MISS) && alloc_ready_i &&
+      (!s3_victim || victim_ready_i);
+  assign alloc_valid_o = miss_go;
+  assign victim_valid_o = miss_go && s3_victim;
+  assign merge_valid_o = go && (s3_q.action == ACT_MERGE) && merge_ready_i;
 
   assign commit = (hit_shown && tag_upd_ready_i && hit_update) ||
       (alloc_valid_o && alloc_ready_i) || (merge_valid_o && merge_ready_i);
