@@ -770,6 +770,24 @@ module tst_core_hit_pipe #(
       way_match & way_present
   ))
   else $error("line present in two ways");
+  a_alloc_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (alloc_valid_o && !alloc_ready_i) |=> (alloc_valid_o && $stable(
+      alloc_o
+  )))
+  else $error("MSHR allocation withdrawn or changed before it was taken");
+  a_merge_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (merge_valid_o && !merge_ready_i) |=> (merge_valid_o && $stable(
+      merge_o
+  )))
+  else $error("MSHR merge withdrawn or changed before it was taken");
+  a_victim_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (victim_valid_o && !victim_ready_i) |=> (victim_valid_o && $stable(
+      victim_o
+  )))
+  else $error("victim hand-over withdrawn or changed before it was taken");
   a_hit_write_shown :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (data_rd_valid_o && data_rd_gnt_i) |-> hit_shown)
