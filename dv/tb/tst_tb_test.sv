@@ -1652,7 +1652,8 @@ module tst_tb_test #(
     end
     quiesce();
 
-    // Every read that passed a queued answer extended it and drew no answer of its own
+    // Every read that passed a queued answer extended it and drew no answer of its own.
+    // A read that reached stop 0 before the store is answered from the tags first.
     for (int unsigned index = 0; index < lines; index++) begin
       event_t answer;
       int sends = sends_since(holder, addr[index], start, answer);
@@ -1660,8 +1661,11 @@ module tst_tb_test #(
       for (int unsigned other = 0; other < lines; other++) begin
         if (getm_at[other] < getm_at[index]) rank++;
       end
-      if (sends != 1 || answer.kind != EV_DATA || !answer.prio ||
-          answer.dest != storer[index]) begin
+      if (sends == 2 && gets_at[index] != 0 && gets_at[index] < getm_at[index] &&
+          answer.kind == EV_DATA && !answer.prio && answer.tokens == 1 && answer.dest == reader) begin
+        sends = sends_since(holder, addr[index], answer.cycle + 1, answer);
+      end
+      if (sends != 1 || answer.kind != EV_DATA || !answer.prio || answer.dest != storer[index]) begin
         env::fail($sformatf(
                   "open overflow: line %h: %0d messages from stop 0, expected one with P to stop %0d",
                   addr[index], sends, storer[index]));
@@ -1725,13 +1729,18 @@ module tst_tb_test #(
         string order;
         string kind_name;
         string copy_note;
+        string copy_tag;
         bit built;
 
         // Stop 0 keeps P and 15 tokens, stop 3 one
         kind_name = "read";
         if (write) kind_name = "write";
         copy_note = "";
-        if (l1_copy) copy_note = ", L1 copy";
+        copy_tag = "";
+        if (l1_copy) begin
+          copy_note = ", L1 copy";
+          copy_tag  = "+L1";
+        end
         own_line(holder, addr, l1_copy);
         run(agent_at(other), OP_LOAD, addr, result);
         for (int unsigned way = 1; way < CFG.WAYS; way++) begin
@@ -1777,7 +1786,7 @@ module tst_tb_test #(
           if (!write) begin
             windows++;
             window_offsets = {
-              window_offsets, $sformatf(" %0d%s/%0d", home_stop(addr), copy_note, offset)
+              window_offsets, $sformatf(" %0d%s/%0d", home_stop(addr), copy_tag, offset)
             };
             env::count_cover("COLLECT victim answered before it left");
           end
@@ -1819,7 +1828,7 @@ module tst_tb_test #(
       end
     end
     $display(
-        "victim collect race: the read met the unsent victim entry at home/offset%s (%0d), %0d rounds not built",
+        "victim collect race: the read met the unsent victim entry at home/offset%s (%0d; +L1 with an L1 copy), %0d rounds not built",
         window_offsets, windows, skipped);
     if (windows == 0) begin
       env::fail("victim collect race: no offset met the victim entry before its COLLECT");
@@ -2477,14 +2486,15 @@ module tst_tb_test #(
     line_jobs = 1;
   endtask
 
-  // Random traffic with bursts of loads and stores to one line from one L1,
-  // random backpressure on every L1 channel and random probe answer delays
-  task automatic burst_traffic(int unsigned operations, int unsigned depth);
+  // Random traffic with random backpressure on every L1 channel and random
+  // probe answer delays. random_bp adds bursts of loads and stores to one line
+  // from one L1, random_delay leaves them out.
+  task automatic burst_traffic(int unsigned operations, int unsigned depth, bit bursts);
     int unsigned issued = 0;
     while (issued < operations) begin
       int unsigned agent = env::urange(agents);
       if (cmd_q[agent].size() < depth) begin
-        if (env::chance(30)) begin
+        if (bursts && env::chance(30)) begin
           line_addr_t  addr = random_line();
           int unsigned count = 2 + env::urange(CFG.MERGES + 1);
           for (int unsigned index = 0; index < count && issued < operations; index++) begin
@@ -2502,7 +2512,7 @@ module tst_tb_test #(
     end
   endtask
 
-  task automatic test_random_bp(int unsigned operations);
+  task automatic test_random_bp(int unsigned operations, bit bursts);
     string full_cover = $sformatf("request accepted behind %0d of its line", CFG.MERGES - 1);
     fixed_timing = 1'b0;
     knob_req_gap = 5 + env::urange(36);
@@ -2513,18 +2523,18 @@ module tst_tb_test #(
     knob_store_delay = 5 + env::urange(36);
     knob_probe_delay = 10 + env::urange(31);
     probe_delay_max = 8 + env::urange(41);
-    line_jobs = CFG.MERGES + 1;
+    line_jobs = bursts ? CFG.MERGES + 1 : 1;
     pool_sets = 3;
     pool_ways = CFG.WAYS + 4;
     $display(
-      "random_bp: gaps request %0d%% writeback %0d%% probe answer %0d%%, stalls response %0d%% probe %0d%%, probe delay %0d%% up to %0d cycles",
-      knob_req_gap, knob_wb_gap, knob_probe_rsp_gap, knob_rsp_stall, knob_probe_stall,
+      "%s: gaps request %0d%% writeback %0d%% probe answer %0d%%, stalls response %0d%% probe %0d%%, probe delay %0d%% up to %0d cycles",
+      test_name, knob_req_gap, knob_wb_gap, knob_probe_rsp_gap, knob_rsp_stall, knob_probe_stall,
       knob_probe_delay, probe_delay_max);
-    burst_traffic(operations, 8);
+    burst_traffic(operations, 8, bursts);
     quiesce();
-    $display("random_bp: %0d loads checked, %0d stores, %0d L1 hits, %0d L2 requests, %0d probes",
-             ref_loads, ref_stores, l1_hits, l2_requests, probes_seen);
-    if (!cover_count.exists(full_cover)) begin
+    $display("%s: %0d loads checked, %0d stores, %0d L1 hits, %0d L2 requests, %0d probes",
+             test_name, ref_loads, ref_stores, l1_hits, l2_requests, probes_seen);
+    if (bursts && !cover_count.exists(full_cover)) begin
       env::fail($sformatf("random_bp: no line had %0d requests outstanding at once", CFG.MERGES));
     end
     line_jobs = 1;
@@ -2551,10 +2561,10 @@ module tst_tb_test #(
   initial begin
     int unsigned operations;
     wait (test_go);
-    if (test_name == "random_bp") begin
+    if (test_name == "random_bp" || test_name == "random_delay") begin
       test_matched = 1'b1;
       if (!$value$plusargs("operations=%d", operations)) operations = 3000;
-      test_random_bp(operations);
+      test_random_bp(operations, test_name == "random_bp");
       test_ran = 1'b1;
     end
   end
