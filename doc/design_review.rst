@@ -66,7 +66,7 @@ changed. Tests named ``dir/name`` are top-level tests of the test plan
      - A reader copies only once its own request has come back, never from a
        return, and a queued hand-on absorbs passing reads (second review,
        case 4). A P message at its fdest untaken is an error.
-     - ``four_agents/proto_delayed_hand_on`` (a known issue: its sweep does not yet build the case), ``make -C model``
+     - ``four_agents/proto_delayed_hand_on``, ``make -C model``
    * - L5
      - A reservation mark carried by a message that becomes a return, or by a
        malformed message, never comes back, and its owner never reserves
@@ -100,8 +100,12 @@ changed. Tests named ``dir/name`` are top-level tests of the test plan
      - The 6-cycle snoop target at 75% occupancy had one slot chance.
      - serious
      - The snoop-copy read is issued in stage 0, token answers are ready in
-       stage 2 and data in stage 3, which gives four slot chances.
-     - ``full_ring/snoop_latency``
+       stage 2 and data in stage 3, which gives four slot chances. The RTL
+       still reached the ring a cycle late, because a data answer took its
+       slot only once its line was staged. The issue window now offers a data
+       answer in stage 2 and the stop sends its line a cycle after the slot,
+       straight from the data array's output register.
+     - ``full_ring/snoop_latency``, ``dv/unit/snoop_engine`` latency test
    * - B4
      - A descriptor waiting for an L1 probe held up a plain answer behind it
        to cycle 12 or later.
@@ -121,9 +125,14 @@ changed. Tests named ``dir/name`` are top-level tests of the test plan
      - A stream of GETMs to shared lines writes the snoop copy every cycle
        and starves core lookups of one bank.
      - moderate
-     - None. Each update takes tokens the agent must win back through its own
-       misses, so the stream limits itself. Listed as a limit.
-     - ``four_agents/hit_under_snoop`` reports hits under such a stream
+     - Fixed later. Both tag copies now sit in masked 1R1W register files
+       whose write ports are apart from their read ports, and every read
+       merges the writes that have not landed, so a core lookup never waits.
+       A fill or eviction that changes tokens still waits while snoop writes
+       hit its bank every cycle, which limits itself in the same way.
+     - ``four_agents/hit_under_token_snoops`` (every hit at 8 cycles),
+       ``four_agents/hit_under_snoop``, ``dv/unit/tag_array`` test
+       ``token_storm``
    * - R1
      - The L1 evicts a dirty line into its writeback buffer while
        ``core_wb`` is stalled and then reads the line again. The L2 hits with
@@ -154,7 +163,7 @@ changed. Tests named ``dir/name`` are top-level tests of the test plan
      - serious
      - A GETS that passes a queued reads-only hand-on extends its fdest and
        gets no separate answer. A GETM is still answered after it.
-     - ``four_agents/proto_delayed_hand_on`` (a known issue: its sweep does not yet build the case), ``make -C model cases``
+     - ``four_agents/proto_delayed_hand_on``, ``make -C model cases``
    * - R5
      - A reader completes with P and two tokens and records another reader.
        Keeping P and a token leaves no tokens to send, and the second reader
@@ -173,3 +182,118 @@ changed. Tests named ``dir/name`` are top-level tests of the test plan
        the mark before it injects. Not covered by the models, which do not
        model slots.
      - ``four_agents/proto_slot_mark``, ``four_agents/proto_slot_mark_stop0``, ``dv/unit/ring_stop`` test ``stagger_small_1``
+
+Faults found in the landed RTL
+------------------------------
+
+Random traffic on four agents, directed tests written from the specification
+and a read of the RTL found the faults below after the first version landed.
+Rows marked open are listed in the README's known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 9 31 20
+
+   * - id
+     - failing case
+     - severity
+     - fix or reason for none
+     - covered by
+   * - F1
+     - ``random_1``, line 0x44a at cycle 1490. The L2 accepts a writeback
+       while a probe of its line waits for the L1's answer, and drops it as
+       crossing the probe. The L1 has already emptied its buffer and answers
+       clean, so the store is lost.
+     - serious
+     - The first beat of a writeback waits while a probe of its line is
+       offered or unanswered.
+     - ``four_agents/random_1``, ``random_2``, ``reset_traffic``
+   * - F2
+     - ``random_1``, line 0x41a at cycle 3805. A queued answer that keeps P
+       reads its array way after that way was evicted and refilled, and sends
+       another line's data.
+     - serious
+     - Once the line's victim entry is prepared, the answer reads the line
+       from the victim buffer.
+     - ``four_agents/random_1``
+   * - F3
+     - ``random_1`` in Verilator. The MSHR file drops a forward push when its
+       line turns busy, which breaks the valid/ready rule between units.
+     - moderate
+     - Pushes and tag writes are raised only in a cycle in which they are
+       taken.
+     - ``four_agents/random_1``, the outbound queue's hold assertion
+   * - F4
+     - ``random_3``, line 0x455. A stop answers a GETM with P from its tags and
+       injects its own GETM before that answer leaves. The receiver records
+       the GETM, drops the record when it takes P, and both writers wait.
+     - serious
+     - The outbound queue reports 32 line groups that have a data message
+       queued, and no local request of such a group leaves.
+     - ``four_agents/random_3``, ``four_agents/proto_request_behind_hand_on``
+   * - F5
+     - More than 16 answers with P queued at one stop. A passing reader finds
+       no open-message entry and is neither answered nor recorded.
+     - serious
+     - The table holds (agents - 1) x MSHRS + VICTIMS + RETURN_ENTRIES
+       entries, the bound stated in the protocol chapter.
+     - ``four_agents/open_overflow``, ``dv/unit/snoop_engine`` test
+       ``open_burst``
+   * - F6
+     - A victim with P and fewer than 16 tokens is handed to its COLLECT, and
+       a request passes before the COLLECT is injected. No stop answers it.
+     - serious
+     - The victim entry answers until its COLLECT is injected, and the MSHR
+       file then drops the COLLECT.
+     - ``four_agents/victim_collect_race``, ``dv/unit/evict`` test
+       ``collect_window``
+   * - F7
+     - A writeback reaches the L2 after the back-invalidation that collected
+       its line, while the line's COLLECT keeps a way that another line now
+       uses. Its beats and L1-bit clear land on the other line.
+     - serious
+     - A COLLECT keeps no writeback, so the writeback is dropped like any
+       whose L1-present bit is clear.
+     - ``dv/unit/core_port`` test ``wb_after_collect``
+   * - F8
+     - ``merge_into_store``. A read merged behind the agent's own read-unique
+       is answered right after the unique grant, before the L1's store is
+       collected, and returns the old line.
+     - serious
+     - While the MSHR's L1-unique bit is set, it sends PROBE_INVALIDATE and
+       answers the next request only after the L1's answer.
+     - ``four_agents/merge_into_store`` in all three builds,
+       ``dv/unit/mshr_file`` merge cases
+   * - F9
+     - ``merge_limit``. A request held at the port while an earlier grant made
+       the L1 unique is later answered as a hit from the array.
+     - serious
+     - A request offered while an earlier one for its line is open, and that
+       hits a line the L1 holds unique, takes an MSHR that probes first.
+     - ``four_agents/merge_limit``, ``dv/unit/core_port`` test ``merge``
+   * - F10
+     - ``merge_limit``. A request beyond ``MERGES`` is accepted and replays,
+       and holds up other lines' requests.
+     - moderate
+     - The core port counts each MSHR's requests and holds
+       ``core_req_ready_o`` low for that line at ``MERGES``.
+     - ``four_agents/merge_limit`` in all three builds
+   * - F11
+     - The eviction unit withdraws a victim message or a COLLECT when its line
+       turns busy or its entry is claimed.
+     - moderate
+     - Offers are held until taken. The outbound queue and the MSHR file's
+       COLLECT port refuse an offer while its line is busy and drop one whose
+       entry was claimed.
+     - ``dv/unit/evict`` tests ``offer_withdrawn``, ``full_mixed``,
+       ``collect_window``
+   * - F12
+     - Taking at the ring stop, merging in the MSHR entry and writing the tag
+       array happened in the arrival cycle, 1.5 ns over the clock.
+     - serious
+     - The take is registered at the stop's boundary and bypassed into the
+       view the next decision reads. Registering it opened two races (a take
+       in the first hand-on cycle, a forward offered in a take cycle), both
+       closed.
+     - ``dv/unit/ring_stop``, ``dv/unit/mshr_file``,
+       ``four_agents/proto_take_in_inject_cycle``
