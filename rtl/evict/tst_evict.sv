@@ -438,14 +438,13 @@ module tst_evict #(
         end
       end
 
-      // A claim with P sends the line, so a release will follow. A handed
-      // entry already waits for one, and its dropped COLLECT sends none.
+      // Every claim holds the entry until its answer has left, also one
+      // without P. That answer waits for the entry to be prepared, and an
+      // entry freed in the same cycle would strand it with its tokens.
       for (int r = 0; r < MaxRings; r++) begin
         if (claim_i[r].valid) begin
           entry_q[claim_i[r].idx].claimed <= 1'b1;
-          if (entry_q[claim_i[r].idx].state.prio) begin
-            entry_q[claim_i[r].idx].release_wait <= 1'b1;
-          end
+          entry_q[claim_i[r].idx].release_wait <= 1'b1;
         end
       end
 

@@ -408,7 +408,7 @@ module tst_snoop_pipe #(
         push_o.desc.dirty     = vst.prio && vst.dirty;
         push_o.desc.data_src  = vst.prio ? SRC_VICTIM : SRC_NONE;
         push_o.victim_wait    = 1'b1;
-        push_o.victim_release = vst.prio;
+        push_o.victim_release = 1'b1;
       end else if (from_tag) begin
         push_o.desc.dirty    = give_prio && st.dirty;
         push_o.desc.data_src = st.prio ? SRC_ARRAY : SRC_NONE;

@@ -586,6 +586,15 @@ module tst_snoop_pool #(
   moved_t rd_check;
   assign rd_check = moved(rd_desc, victim_view_i);
 
+  for (genvar slot = 0; slot < Slots; slot++) begin : g_victim_live
+    a_victim_wait_entry_live :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q[slot] && desc_q[slot].victim_wait |->
+        victim_view_i[desc_q[slot].desc.victim].valid &&
+        (victim_view_i[desc_q[slot].desc.victim].addr == desc_q[slot].desc.addr))
+    else $error("tst_snoop_pool: line %h waits on a freed victim entry", desc_q[slot].desc.addr);
+  end
+
   a_array_read_not_victim :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     data_rd_o.valid && data_rd_o.src == SRC_ARRAY && rd_check.valid |->

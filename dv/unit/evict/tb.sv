@@ -430,10 +430,8 @@ module tb;
           model[i].releases_due--;
           collects_dropped++;
         end
-        if (model[i].state.prio) begin
-          model[i].releases_due++;
-          release_pending.push_back('{idx: i, delay: 3 + rnd(10), ring: r});
-        end
+        model[i].releases_due++;
+        release_pending.push_back('{idx: i, delay: 3 + rnd(10), ring: r});
       end
     end
 

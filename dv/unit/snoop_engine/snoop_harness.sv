@@ -659,7 +659,7 @@ module snoop_harness #(
         msgs[id].victim         = v;
         msgs[id].victim_data    = victims[v].data;
         msgs[id].release_victim = 1'b1;
-        msgs[id].release_port   = victims[v].prio;
+        msgs[id].release_port   = 1'b1;
         msgs[id].victim_wait    = 1'b1;
         claimed[v]              = 1'b1;
         victims[v].claimed      = 1'b1;
@@ -1052,8 +1052,9 @@ module snoop_harness #(
                  u_dut.u_pipe.way_hit);
       end
 
-      // Victim releases, one cycle after the message left. Only a message that
-      // reads the victim buffer raises the release, the evict unit frees the rest
+      // Victim releases, one cycle after the message left. Every answer that
+      // claimed an entry and every evict message that reads the victim buffer
+      // raises the release, the evict unit frees the rest
       while (quiet_free.size() != 0) begin
         victims[quiet_free.pop_front()].valid = 1'b0;
       end
