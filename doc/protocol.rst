@@ -25,7 +25,10 @@ Line state
 
 An agent holds a token count t (0 to 16, P included), the P bit and a dirty
 bit. Dirty implies P, and t of at least 1 implies valid data. Memory holds all
-16 tokens of a line or none, kept as one bit per line.
+16 tokens of a line or none, kept as one bit per line. A message with P carries
+the line and the dirty bit as they are when the message leaves the stop, so it
+is dirty whenever a store has not yet reached memory, even one the L1 handed
+back after the answer was decided.
 
 .. list-table::
    :header-rows: 1

@@ -273,6 +273,14 @@ module tst_snoop_pool #(
     data_inject_o.fdest         = head_desc.desc.fdest;
     data_inject_o.dest          = head_desc.desc.dest;
     data_inject_o.data          = head_data;
+
+    // The L1 can answer the back-invalidation after the snoop decided, so a
+    // line from the victim buffer takes the entry's dirty bit as it leaves
+    if ((head_desc.desc.data_src == SRC_VICTIM) &&
+        victim_view_i[head_desc.desc.victim].state.dirty) begin
+      data_inject_o.dirty = 1'b1;
+    end
+
     if (head_desc.open_valid) begin
       data_inject_o.dest          = open_padded[head_desc.open_idx].dest;
       data_inject_o.fdest         = open_padded[head_desc.open_idx].fdest;
@@ -594,6 +602,12 @@ module tst_snoop_pool #(
         (victim_view_i[desc_q[slot].desc.victim].addr == desc_q[slot].desc.addr))
     else $error("tst_snoop_pool: line %h waits on a freed victim entry", desc_q[slot].desc.addr);
   end
+
+  a_victim_line_dirty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    data_go && (head_desc.desc.data_src == SRC_VICTIM) &&
+      victim_view_i[head_desc.desc.victim].state.dirty |-> data_inject_o.dirty)
+  else $error("tst_snoop_pool: line %h leaves the victim buffer clean", data_inject_o.addr);
 
   a_array_read_not_victim :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
