@@ -30,19 +30,29 @@ team's simulator. Its parts live in ``dv/tb/``.
    or COLLECT sets store-pending. It removes a return of all 16 tokens whose
    dest and fdest name it, and keeps its data. It injects only after it has seen the marked slot, uses
    home-slot reservation, and sets the slot mark when it is stop 0. Tests can
-   also make it place chosen messages on the ring, and background load on the
-   data subrings (see `Targets`_).
+   also make it place chosen messages on the ring, put background load on the
+   data subrings (see `Targets`_), load its slots at random, or fill every
+   slot it passes, reserved ones included, to hold a stop's data answers back
+   (``hold_stop``). That breaks home-slot reservation on purpose and is off
+   unless a test sets it.
 
 ``tst_tb_l1``
    The L1 model of one agent. Tests give it load, store and evict commands.
-   It runs up to 24 of them at once, one at a time per line, and keeps a small
-   cache of state and data. It answers probes in order and without waiting on
+   It runs up to 24 of them at once, by default one at a time per line, and
+   keeps a small cache of state and data. A test can allow several commands
+   per line (``line_jobs``), so that requests for one line are outstanding
+   together and merge into one MSHR. It checks that the answers for a line
+   come in acceptance order, performs the store of an earlier grant before it
+   installs the next answer, and chooses a request's kind from what it holds
+   when it first offers the request. It answers probes in order and without waiting on
    any other channel, performs a granted store before it answers a probe for
    that line, answers a probe for a line in its writeback buffer with that
    data, and sends no request for a line until the last beat of its writeback
    has been accepted. Every store writes a value unique to that store. Random
-   backpressure can be set on every L1 channel, and a fixed-timing mode stores
-   in the cycle after the last beat and answers a probe in the next cycle.
+   backpressure can be set on every L1 channel, probe answers can be delayed
+   at random, and a fixed-timing mode stores in the cycle after the last beat
+   and answers a probe in the next cycle. It logs every probe answer for the
+   latency measurements.
 
 ``tst_tb_ring_monitor``
    Derives each stop's token and P holdings per line from what enters the stop
@@ -77,10 +87,23 @@ with its own configuration package.
      - 6: agents 0, 1, 3, 4, memory stops 2 and 5
      - 4
      - ``TstCfgSmall`` (16 sets, so evictions are frequent)
+   * - ``dv/top/four_agents_one_ring``
+     - as ``four_agents``
+     - 4
+     - ``TstCfgSmall`` with ``RING_COUNT`` = 1
+   * - ``dv/top/four_agents_no_exclusive``
+     - as ``four_agents``
+     - 4
+     - ``TstCfgSmall`` with ``EXCLUSIVE_GRANT`` = 0
    * - ``dv/top/full_ring``
      - 16: memory stops 7 and 15, agents everywhere else
      - 14
-     - ``TstCfgDefault``
+     - ``TstCfgDefault``, second simulator only
+   * - ``dv/top/full_ring_small``
+     - as ``full_ring``
+     - 14
+     - ``TstCfgDefault`` with 16 sets, so the ring tests also build in
+       Verilator
 
 Running
 -------
@@ -319,11 +342,65 @@ Four agents (``dv/top/four_agents``)
        returns its first beat exactly 8 cycles after acceptance. The second
        phase only reports its figures, because review finding B6 leaves hits
        starved by snoop updates as a limit.
-   * - ``random_1`` to ``random_3``
+   * - ``random_1`` to ``random_3``, ``random_28``
      - 3,000 random loads, stores and evictions from all agents over lines
        that crowd three sets of the 16-set caches, with 25% backpressure.
+       Seed 28 is kept because it once lost a token at an eviction.
      - Every check holds, including the drained-ring check, which catches a
        return that never settles.
+   * - ``random_bp_1`` to ``random_bp_8``
+     - 6,000 random operations per seed with random backpressure on all five
+       L1 channels, random probe-answer delays and bursts of 2 to 6 commands
+       for one line, so requests merge into MSHRs. Also in
+       ``four_agents_one_ring`` and ``four_agents_no_exclusive``.
+     - Every check holds, and some line had ``MERGES`` requests outstanding
+       at once.
+   * - ``random_delay_1`` to ``random_delay_4``
+     - As ``random_bp`` without the same-line bursts. Also in the two other
+       four-agent builds.
+     - Every check holds.
+   * - ``merge_into_store``
+     - Agent 0 issues a read-unique and then a read-shared for one line, so
+       the read merges into the store's MSHR while it collects the tokens,
+       from three sharers at offsets 0, 1 and 4 and from memory at offsets 0,
+       10 and 40. Also in the two other four-agent builds.
+     - One GETM and no GETS, the read accepted before the store's first beat
+       and answered after it, and the read sees agent 0's own store.
+   * - ``merge_limit``
+     - Agent 0 issues ``MERGES`` requests of mixed kinds for one line, then a
+       request for another line, then one more for the first line, over four
+       rounds. Also in the two other four-agent builds.
+     - The first ``MERGES`` requests and the other line's request are
+       accepted before the miss answers, the extra request only after it, and
+       every answer comes in acceptance order with the right data.
+   * - ``proto_delayed_hand_on``
+     - Memory stop 5 fills every data slot into stop 0, reserved ones
+       included. Stop 0 reads with stop 3's read recorded, then stops 1 and 4
+       read, and the slots are released once both reads have passed stop 0.
+     - Stop 0 sends one message, after both reads passed it, with 14 tokens,
+       no P, dest and fdest 4, and the holdings end as P and one token at
+       stop 0, one at stops 1 and 3 and 12 at stop 4.
+   * - ``open_overflow``
+     - Stop 0 holds 24 lines whole with its slots held. Stops 1 and 3 store
+       to 12 of them each and stop 4 reads all 24.
+     - More than 16 answers were queued at stop 0, every read that passed one
+       extended it, and every operation completes with the latest store.
+   * - ``victim_collect_race``
+     - Stop 0 holds P and 15 tokens of a line. An eighth load of the set makes
+       it a COLLECT victim while stop 4 reads or writes it, at offsets -8 to
+       24, in three sweeps (home 5, home 5 with an L1 copy, home 2).
+     - Each round's holdings match the outcome of the order seen on the ring,
+       and at least one read meets the unsent victim entry.
+   * - ``l1_bit_reuse``
+     - 64 rounds. Agent 0 fills a set, refills it after 0 to 31 cycles (with
+       or without writebacks), then another agent stores to all 16 lines.
+     - Each line the L1 holds gets exactly one probe and no other line does,
+       and every load sees the latest store.
+   * - ``hit_under_token_snoops``
+     - Agent 0 holds one token of 96 lines that other agents store to, one
+       store every 4 cycles, while its L1 hits on 8 other lines.
+     - Every hit returns its first beat exactly 8 cycles after acceptance,
+       192 token answers are seen and at least 16 hits overlap one.
 
 Full ring (``dv/top/full_ring``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -348,6 +425,13 @@ Full ring (``dv/top/full_ring``)
        then with every data slot loaded.
      - Agent 0 answers within 6 cycles on the idle and on the 75% loaded
        ring, and within 32 cycles at full load.
+   * - ``snoop_probe_latency``
+     - 26 reads, each needing a downgrade probe of the holder's L1, on an idle
+       ring, with one data slot in four free, and under random 75% load.
+     - No answer leaves before the probe answer, and except under random load
+       none leaves later than 6 cycles after it.
+
+``full_ring_small`` runs the same four tests with 16-set caches.
 
 Targets
 -------
@@ -383,10 +467,16 @@ Targets
        model records the last of them.
 
    * - An L2 hit keeps its 8-cycle latency while snoops pass the agent.
-     - ``four_agents/hit_under_snoop``
-     - As for ``hit_latency``, with the other agents storing to a pool of
-       lines in the background. Held to 8 cycles while the snoop lookups miss,
-       and reported only while the GETMs take the agent's tokens.
+     - ``four_agents/hit_under_snoop``, ``four_agents/hit_under_token_snoops``
+     - As for ``hit_latency``, with the other agents storing in the
+       background. Held to 8 cycles while the snoop lookups miss and while
+       GETMs take tokens without data. ``hit_under_snoop`` only reports its
+       second phase, in which agent 0's own loads queue behind each other.
+   * - A snoop answer that waits for the L1 leaves within 6 cycles of the
+       probe answer at 75% occupancy.
+     - ``full_ring/snoop_probe_latency``
+     - From the last beat of the L1's probe answer to the answer on the
+       holder's ring output, with the same background load as above.
 
 The snoop measurement loads the data subrings only, because a holder with P
 answers a read with data. Token-only answers under load are not measured.
@@ -556,7 +646,9 @@ Design review findings
    * - B5, the response queue bound
      - the design's own queue depth assertion in every random run
    * - B6, hits starved by snoop updates
-     - ``four_agents/hit_under_snoop`` (measured, not held to a target)
+     - ``four_agents/hit_under_token_snoops``, ``four_agents/hit_under_snoop``
+   * - F1 to F12, faults found in the landed RTL
+     - the tests named in the review record
 
 Status
 ------
