@@ -37,10 +37,13 @@ module tst_core_hit_pipe #(
   output tst_pkg::way_idx_t                   mru_way_o,
   output logic                                tag_upd_valid_o,
   output tst_pkg::tag_update_t                tag_upd_o,
+  output logic                                tag_upd_stale_o,
   input  logic                                tag_upd_ready_i,
+  input  tst_pkg::tag_fill_t                  fill_i,
 
   input  logic                 aux_upd_valid_i,
   input  tst_pkg::tag_update_t aux_upd_i,
+  input  logic                 aux_upd_stale_i,
   output logic                 aux_upd_ready_o,
 
   input tst_pkg::busy_line_t [tst_pkg::MaxRings-1:0][tst_pkg::SnoopStages-1:0] busy_i,
@@ -581,6 +584,7 @@ module tst_core_hit_pipe #(
   // The hit write does not wait for the data grant, which keeps the grant out
   // of the tag array's ready path
   tst_core_tag_port #(
+    .CFG         (CFG),
     .tag_update_t(tag_update_t),
     .busy_line_t (busy_line_t)
   ) u_tag_port (
@@ -595,9 +599,12 @@ module tst_core_hit_pipe #(
     .held_lines_o   (held_lines),
     .aux_upd_valid_i(aux_upd_valid_i),
     .aux_upd_i      (aux_upd_i),
+    .aux_upd_stale_i(aux_upd_stale_i),
     .aux_upd_ready_o(aux_upd_ready_o),
+    .fill_i         (fill_i),
     .tag_upd_valid_o(tag_upd_valid_o),
     .tag_upd_o      (tag_upd_o),
+    .tag_upd_stale_o(tag_upd_stale_o),
     .tag_upd_ready_i(tag_upd_ready_i)
   );
 

@@ -43,7 +43,9 @@ module tst_core_port #(
   output tst_pkg::way_idx_t                   mru_way_o,
   output logic                                tag_upd_valid_o,
   output tst_pkg::tag_update_t                tag_upd_o,
+  output logic                                tag_upd_stale_o,
   input  logic                                tag_upd_ready_i,
+  input  tst_pkg::tag_fill_t                  tag_fill_i,
 
   // hazards
   input tst_pkg::busy_line_t [tst_pkg::MaxRings-1:0][tst_pkg::SnoopStages-1:0] busy_i,
@@ -101,6 +103,7 @@ module tst_core_port #(
   logic aux_upd_valid;
   tag_update_t aux_upd;
   logic aux_upd_ready;
+  logic aux_upd_stale;
 
   busy_line_t [WbEntries-1:0] wb_lines;
   busy_line_t [ProbeEntries-1:0] probe_lines;
@@ -131,9 +134,11 @@ module tst_core_port #(
   logic wb_upd_valid;
   tag_update_t wb_upd;
   logic wb_upd_ready;
+  logic wb_upd_stale;
   logic probe_upd_valid;
   tag_update_t probe_upd;
   logic probe_upd_ready;
+  logic probe_upd_stale;
 
   error_event_t wb_error;
   error_event_t probe_error;
@@ -167,9 +172,12 @@ module tst_core_port #(
     .mru_way_o        (mru_way_o),
     .tag_upd_valid_o  (tag_upd_valid_o),
     .tag_upd_o        (tag_upd_o),
+    .tag_upd_stale_o  (tag_upd_stale_o),
     .tag_upd_ready_i  (tag_upd_ready_i),
+    .fill_i           (tag_fill_i),
     .aux_upd_valid_i  (aux_upd_valid),
     .aux_upd_i        (aux_upd),
+    .aux_upd_stale_i  (aux_upd_stale),
     .aux_upd_ready_o  (aux_upd_ready),
     .busy_i           (busy_i),
     .mshr_view_i      (mshr_view_i),
@@ -252,7 +260,9 @@ module tst_core_port #(
     .beat_ready_i       (wb_beat_ready),
     .upd_valid_o        (wb_upd_valid),
     .upd_o              (wb_upd),
+    .upd_stale_o        (wb_upd_stale),
     .upd_ready_i        (wb_upd_ready),
+    .fill_i             (tag_fill_i),
     .lines_o            (wb_lines),
     .check_addr_i       (check_addr),
     .conflict_o         (wb_conflict),
@@ -291,7 +301,9 @@ module tst_core_port #(
     .beat_ready_i(probe_beat_ready),
     .upd_valid_o(probe_upd_valid),
     .upd_o(probe_upd),
+    .upd_stale_o(probe_upd_stale),
     .upd_ready_i(probe_upd_ready),
+    .fill_i(tag_fill_i),
     .lines_o(probe_lines),
     .issued_o(probe_issued),
     .asked_o(probe_asked),
@@ -334,6 +346,7 @@ module tst_core_port #(
   assign take_wb_upd = wb_upd_locked_q || !probe_upd_valid;
   assign aux_upd_valid = take_wb_upd ? wb_upd_valid : probe_upd_valid;
   assign aux_upd = take_wb_upd ? wb_upd : probe_upd;
+  assign aux_upd_stale = take_wb_upd ? wb_upd_stale : probe_upd_stale;
   assign probe_upd_ready = aux_upd_ready && !take_wb_upd;
   assign wb_upd_ready = aux_upd_ready && take_wb_upd;
 

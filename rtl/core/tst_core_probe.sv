@@ -41,7 +41,9 @@ module tst_core_probe #(
 
   output logic                 upd_valid_o,
   output tst_pkg::tag_update_t upd_o,
+  output logic                 upd_stale_o,
   input  logic                 upd_ready_i,
+  input  tst_pkg::tag_fill_t   fill_i,
 
   output tst_pkg::busy_line_t [PROBE_ENTRIES-1:0] lines_o,
   output tst_pkg::busy_line_t [PROBE_ENTRIES-1:0] issued_o,
@@ -53,6 +55,7 @@ module tst_core_probe #(
   import tst_pkg::*;
 
   localparam int unsigned PtrBits = $clog2(PROBE_ENTRIES);
+  localparam int unsigned SetBits = cfg_set_bits(CFG);
   localparam int unsigned ProberBits = $clog2(Probers);
 
   typedef logic [PtrBits:0] probe_ptr_t;
@@ -67,6 +70,7 @@ module tst_core_probe #(
     logic answered;
     logic had_copy;
     logic dirty;
+    logic stale;
   } probe_entry_t;
 
   logic ready_en_q;
@@ -157,11 +161,36 @@ module tst_core_probe #(
   assign beat_valid_o = beat_valid_q;
   assign beat_o = beat_q;
 
+  // Probes whose way was filled with another line while they waited, asked
+  // for or queued. Their L1-bit write is dropped, or marked stale if shown.
+  logic [Probers-1:0] offer_stale_q;
+  logic [Probers-1:0] offer_refilled;
+  logic [PROBE_ENTRIES-1:0] refilled;
+  logic upd_shown_q;
+
+  function automatic logic refills(tag_fill_t fill, line_addr_t addr, way_idx_t way);
+    return fill.valid && (fill.way == way) && (fill.addr[SetBits-1:0] == addr[SetBits-1:0]) &&
+        (fill.addr != addr);
+  endfunction
+
+  always_comb begin
+    for (int p = 0; p < Probers; p++) begin
+      offer_refilled[p] = refills(fill_i, probe_req_i[p].addr, probe_req_i[p].way);
+    end
+    for (int i = 0; i < PROBE_ENTRIES; i++) begin
+      refilled[i] = refills(fill_i, entry_q[i].addr, entry_q[i].way);
+    end
+  end
+
   // Completion of the oldest entry: L1 bits, then the done pulse
   assign merge_addr_o = head.addr;
   assign merged = merge_match_i;
-  assign upd_valid_o = (count != 0) && head.answered;
-  assign finish = upd_valid_o && upd_ready_i;
+  // An MSHR's probe writes no tag: the MSHR takes the answer into the tag
+  // write of its fill, and its way may still hold the victim
+  assign upd_valid_o = (count != 0) && head.answered &&
+      (upd_shown_q || (!head.stale && (head.prober != prober_idx_t'(PROBER_MSHR))));
+  assign upd_stale_o = head.stale;
+  assign finish = (count != 0) && head.answered && (upd_valid_o ? upd_ready_i : 1'b1);
   assign claim_o = finish && merged && (head.kind == PROBE_INVALIDATE);
 
   always_comb begin
@@ -190,9 +219,26 @@ module tst_core_probe #(
       beat_q <= '0;
       done_q <= '0;
       error_o <= '0;
+      offer_stale_q <= '0;
+      upd_shown_q <= 1'b0;
     end else begin
       error_o <= '0;
       done_q  <= '0;
+
+      upd_shown_q <= upd_valid_o && !upd_ready_i;
+      for (int i = 0; i < PROBE_ENTRIES; i++) begin
+        if (refilled[i]) begin
+          entry_q[i].stale <= 1'b1;
+        end
+      end
+      for (int p = 0; p < Probers; p++) begin
+        if (probe_req_valid_i[p]) begin
+          offer_stale_q[p] <= offer_stale_q[p] || offer_refilled[p];
+        end
+        if (probe_req_ready_o[p]) begin
+          offer_stale_q[p] <= 1'b0;
+        end
+      end
 
       if (take) begin
         entry_q[tail_q[PtrBits-1:0]] <= '{
@@ -202,7 +248,8 @@ module tst_core_probe #(
             kind: probe_req_i[grant_idx].kind,
             answered: 1'b0,
             had_copy: 1'b0,
-            dirty: 1'b0
+            dirty: 1'b0,
+            stale: offer_stale_q[grant_idx] || offer_refilled[grant_idx]
         };
         tail_q <= tail_q + 1'b1;
         turn_q <= grant_idx + 1'b1;

@@ -4,8 +4,10 @@
 // orphan after the hit replayed, is followed by a write of the old L1 bits,
 // because the L1 gets nothing from that decision.
 module tst_core_tag_port #(
+  parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
   parameter type tag_update_t = tst_pkg::tag_update_t,
-  parameter type busy_line_t  = tst_pkg::busy_line_t
+  parameter type busy_line_t  = tst_pkg::busy_line_t,
+  parameter type tag_fill_t   = tst_pkg::tag_fill_t
 ) (
   input  logic              clk_i,
   input  logic              rst_ni,
@@ -18,9 +20,12 @@ module tst_core_tag_port #(
   output busy_line_t  [1:0] held_lines_o,
   input  logic              aux_upd_valid_i,
   input  tag_update_t       aux_upd_i,
+  input  logic              aux_upd_stale_i,
   output logic              aux_upd_ready_o,
+  input  tag_fill_t         fill_i,
   output logic              tag_upd_valid_o,
   output tag_update_t       tag_upd_o,
+  output logic              tag_upd_stale_o,
   input  logic              tag_upd_ready_i
 );
 
@@ -34,14 +39,18 @@ module tst_core_tag_port #(
 
   typedef struct packed {
     logic valid;
+    logic stale;
     tag_update_t update;
     tag_update_t restore;
   } orphan_t;
 
   typedef struct packed {
     logic valid;
+    logic stale;
     tag_update_t update;
   } restore_t;
+
+  localparam int unsigned SetBits = tst_pkg::cfg_set_bits(CFG);
 
   port_select_e port_select;
   orphan_t      orphan_q;
@@ -73,6 +82,31 @@ module tst_core_tag_port #(
     endcase
   end
 
+  // Held writes whose way was filled with another line. The tag array itself
+  // checks the fill of the cycle a write is taken in.
+  function automatic logic refills(tag_fill_t fill, tst_pkg::line_addr_t addr,
+                                    tst_pkg::way_idx_t way);
+    return fill.valid && (fill.way == way) && (fill.addr[SetBits-1:0] == addr[SetBits-1:0]) &&
+        (fill.addr != addr);
+  endfunction
+
+  logic orphan_stale;
+  logic restore_stale;
+
+  assign orphan_stale = orphan_q.stale ||
+      refills(fill_i, orphan_q.update.addr, orphan_q.update.way);
+  assign restore_stale = restore_q.stale ||
+      refills(fill_i, restore_q.update.addr, restore_q.update.way);
+
+  always_comb begin
+    unique case (port_select)
+      PORT_ORPHAN: tag_upd_stale_o = orphan_q.stale;
+      PORT_RESTORE: tag_upd_stale_o = restore_q.stale;
+      PORT_HIT: tag_upd_stale_o = 1'b0;
+      default: tag_upd_stale_o = aux_upd_stale_i;
+    endcase
+  end
+
   assign tag_upd_valid_o = (port_select == PORT_AUX) ? aux_upd_valid_i : (port_select != PORT_NONE);
   assign aux_upd_ready_o = (port_select == PORT_AUX) && tag_upd_ready_i;
   assign hit_shown_o = port_select == PORT_HIT;
@@ -85,16 +119,21 @@ module tst_core_tag_port #(
       aux_locked_q <= 1'b0;
     end else begin
       aux_locked_q <= (port_select == PORT_AUX) && aux_upd_valid_i && !tag_upd_ready_i;
+      orphan_q.stale <= orphan_stale;
+      restore_q.stale <= restore_stale;
       if (port_select == PORT_HIT && !tag_upd_ready_i) begin
         orphan_q.valid   <= 1'b1;
+        orphan_q.stale   <= refills(fill_i, hit_upd_i.addr, hit_upd_i.way);
         orphan_q.update  <= hit_upd_i;
         orphan_q.restore <= restore_upd_i;
       end else if (port_select == PORT_HIT && !hit_granted_i) begin
         restore_q.valid  <= 1'b1;
+        restore_q.stale  <= refills(fill_i, hit_upd_i.addr, hit_upd_i.way);
         restore_q.update <= restore_upd_i;
       end else if (port_select == PORT_ORPHAN && tag_upd_ready_i) begin
         orphan_q.valid   <= 1'b0;
         restore_q.valid  <= 1'b1;
+        restore_q.stale  <= orphan_stale;
         restore_q.update <= orphan_q.restore;
       end
       if (port_select == PORT_RESTORE && tag_upd_ready_i) begin

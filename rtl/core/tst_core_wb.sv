@@ -40,7 +40,9 @@ module tst_core_wb #(
 
   output logic                 upd_valid_o,
   output tst_pkg::tag_update_t upd_o,
+  output logic                 upd_stale_o,
   input  logic                 upd_ready_i,
+  input  tst_pkg::tag_fill_t   fill_i,
 
   output tst_pkg::busy_line_t [WB_ENTRIES-1:0] lines_o,
   input  tst_pkg::line_addr_t                  check_addr_i,
@@ -55,6 +57,7 @@ module tst_core_wb #(
   import tst_pkg::*;
 
   localparam int unsigned Ways = CFG.WAYS;
+  localparam int unsigned SetBits = cfg_set_bits(CFG);
   localparam int unsigned PtrBits = $clog2(WB_ENTRIES);
 
   typedef logic [PtrBits:0] wb_ptr_t;
@@ -68,6 +71,7 @@ module tst_core_wb #(
     logic looked;
     logic keep;
     way_idx_t way;
+    logic stale;
     logic [BeatsPerLine-1:0] written;
     logic done;
   } wb_entry_t;
@@ -287,6 +291,20 @@ module tst_core_wb #(
 
   // Once shown, the write stays until the tag array takes it
   assign upd_valid_o = upd_shown_q || (done_found && !done_blocked);
+  assign upd_stale_o = entry_q[done_idx].stale;
+
+  // A kept entry whose way is filled with another line is finished without
+  // its tag write, unless that write is already shown
+  logic [WB_ENTRIES-1:0] refilled;
+
+  always_comb begin
+    for (int i = 0; i < WB_ENTRIES; i++) begin
+      refilled[i] = fill_i.valid && entry_q[i].valid && entry_q[i].looked && entry_q[i].keep &&
+          fill_i.way == entry_q[i].way &&
+          fill_i.addr[SetBits-1:0] == entry_q[i].addr[SetBits-1:0] &&
+          fill_i.addr != entry_q[i].addr;
+    end
+  end
 
   always_comb begin
     upd_o = '0;
@@ -316,6 +334,16 @@ module tst_core_wb #(
       error_o <= '0;
     end else begin
       error_o <= '0;
+
+      // Stale entries first, so a new writeback taken into a freed entry wins
+      for (int i = 0; i < WB_ENTRIES; i++) begin
+        if (refilled[i]) begin
+          entry_q[i].stale <= 1'b1;
+        end
+        if ((refilled[i] || entry_q[i].stale) && !(upd_valid_o && done_idx == wb_idx_t'(i))) begin
+          entry_q[i].done <= 1'b1;
+        end
+      end
 
       if (pop) begin
         entry_q[head_q[PtrBits-1:0]].valid <= 1'b0;

@@ -243,12 +243,22 @@ package tst_pkg;
     logic l1_unique;
   } tag_mask_t;
 
+  // Every core-side write names its whole line in addr. A write of L1 bits
+  // (and dirty) without the tag is dropped when its way was filled with
+  // another line after the writer chose the way.
   typedef struct packed {
     line_addr_t addr;
     way_idx_t way;
     tag_mask_t mask;
     line_state_t state;
   } tag_update_t;
+
+  // Tag write taken by the tag array in the previous cycle
+  typedef struct packed {
+    logic valid;
+    line_addr_t addr;
+    way_idx_t way;
+  } tag_fill_t;
 
   // Snoop-side tag write (token, prio and leaving changes only)
   typedef struct packed {

@@ -9,7 +9,8 @@ module tst_tag_array #(
   parameter type tag_way_t = tst_pkg::tag_way_t,
   parameter type tag_update_t = tst_pkg::tag_update_t,
   parameter type busy_line_t = tst_pkg::busy_line_t,
-  parameter type snoop_tag_write_t = tst_pkg::snoop_tag_write_t
+  parameter type snoop_tag_write_t = tst_pkg::snoop_tag_write_t,
+  parameter type tag_fill_t = tst_pkg::tag_fill_t
 ) (
   input  logic                                                      clk_i,
   input  logic                                                      rst_ni,
@@ -24,7 +25,9 @@ module tst_tag_array #(
   input  tst_pkg::way_idx_t                                         mru_way_i,
   input  logic                [                  2:0]               upd_valid_i,
   input  tag_update_t         [                  2:0]               upd_i,
+  input  logic                [                  2:0]               upd_stale_i,
   output logic                [                  2:0]               upd_ready_o,
+  output tag_fill_t                                                 fill_o,
   input  busy_line_t          [tst_pkg::MaxRings-1:0]               snoop_rd_i,
   output tag_way_t            [tst_pkg::MaxRings-1:0][CFG.WAYS-1:0] snoop_rd_ways_o,
   input  snoop_tag_write_t    [tst_pkg::MaxRings-1:0]               snoop_wr_i
@@ -282,6 +285,42 @@ module tst_tag_array #(
     end
   end
 
+  // Fills taken, shown to every unit that holds an L1-bit write. A write of
+  // L1 bits taken one cycle after a fill of its way with another line is
+  // dropped here, because its writer saw that fill too late.
+  logic         [Writers-1:0] is_fill;
+  logic         [Writers-1:0] l1_only;
+  logic         [Writers-1:0] dropped;
+  tag_fill_t                  fill_d;
+  tag_fill_t                  fill_q;
+
+  always_comb begin
+    fill_d = '0;
+    for (int unsigned writer = 0; writer < Writers; writer++) begin
+      is_fill[writer] = upd_i[writer].mask.tag;
+      l1_only[writer] = !upd_i[writer].mask.tag &&
+          (upd_i[writer].mask.l1_present || upd_i[writer].mask.l1_unique);
+      dropped[writer] = l1_only[writer] && (upd_stale_i[writer] || (fill_q.valid &&
+          (fill_q.way == upd_i[writer].way) && (set_of(fill_q.addr) == set_of(upd_i[writer].addr)) &&
+          (fill_q.addr != upd_i[writer].addr)));
+      if (take[writer] && is_fill[writer]) begin
+        fill_d.valid = 1'b1;
+        fill_d.addr  = upd_i[writer].addr;
+        fill_d.way   = upd_i[writer].way;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_q <= '0;
+    end else begin
+      fill_q <= fill_d;
+    end
+  end
+
+  assign fill_o = fill_q;
+
   // Requests taken in one cycle are ordered by writer index
   always_comb begin
     for (int unsigned writer = 0; writer < Writers; writer++) begin
@@ -309,7 +348,7 @@ module tst_tag_array #(
       older_q <= older_d;
       for (int unsigned writer = 0; writer < Writers; writer++) begin
         if (take[writer]) begin
-          request_q[writer] <= from_update(1'b1, upd_i[writer]);
+          request_q[writer] <= from_update(!dropped[writer], upd_i[writer]);
         end else if (stays[writer]) begin
           request_q[writer] <= kept[writer];
         end else begin
@@ -623,6 +662,52 @@ module tst_tag_array #(
     !(snoop_write_q[0].valid && snoop_write_q[1].valid &&
       (snoop_write_q[0].set[0] == snoop_write_q[1].set[0])))
   else $error("tst_tag_array: two snoop writes in one bank");
+
+  // Shadow of the tag each way holds, from the writes as they land
+  logic [TagBits-1:0] shadow_tag_q[CFG.SETS][CFG.WAYS];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned set = 0; set < CFG.SETS; set++) begin
+        for (int unsigned way = 0; way < CFG.WAYS; way++) begin
+          shadow_tag_q[set][way] <= '0;
+        end
+      end
+    end else begin
+      for (int unsigned bank = 0; bank < Banks; bank++) begin
+        if (granted[bank].valid && granted[bank].mask[FieldTag]) begin
+          shadow_tag_q[granted[bank].set][granted[bank].way] <=
+            granted[bank].word[WordBits-1:StateBits];
+        end
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank_check
+    a_l1_write_on_own_line :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      granted[bank].valid && !granted[bank].mask[FieldTag] &&
+      (granted[bank].mask[FieldL1Present] || granted[bank].mask[FieldL1Unique])
+      |-> shadow_tag_q[granted[bank].set][granted[bank].way] ==
+          granted[bank].word[WordBits-1:StateBits])
+    else
+      $error(
+          "tst_tag_array: L1-bit write for tag %h lands on set %0d way %0d holding tag %h",
+          $sampled(granted[bank].word[WordBits-1:StateBits]),
+          $sampled(granted[bank].set),
+          $sampled(granted[bank].way),
+          $sampled(shadow_tag_q[granted[bank].set][granted[bank].way])
+      );
+  end
+
+  a_one_fill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(take & is_fill))
+  else $error("tst_tag_array: two tag writes taken in one cycle");
+
+  a_stale_only_l1 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    |(upd_valid_i & upd_stale_i & ~l1_only) == 1'b0)
+  else $error("tst_tag_array: a write other than an L1-bit write marked stale");
 
   a_one_snoop_read_per_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -127,6 +127,11 @@ module tst_l2c #(
   logic        [2:0]          tag_upd_valid;
   tag_update_t [2:0]          tag_upd;
   logic        [2:0]          tag_upd_ready;
+  logic        [2:0]          tag_upd_stale;
+  tag_fill_t                  tag_fill;
+
+  // Only the core port holds L1-bit writes
+  assign tag_upd_stale[2:1] = '0;
 
   logic           core_data_rd_valid;
   data_line_ref_t core_data_rd;
@@ -329,7 +334,9 @@ module tst_l2c #(
     .mru_way_i      (mru_way),
     .upd_valid_i    (tag_upd_valid),
     .upd_i          (tag_upd),
+    .upd_stale_i    (tag_upd_stale),
     .upd_ready_o    (tag_upd_ready),
+    .fill_o         (tag_fill),
     .snoop_rd_i     (snoop_tag_rd),
     .snoop_rd_ways_o(snoop_tag_ways),
     .snoop_wr_i     (snoop_tag_wr)
@@ -457,7 +464,9 @@ module tst_l2c #(
     .mru_way_o        (mru_way),
     .tag_upd_valid_o  (tag_upd_valid[0]),
     .tag_upd_o        (tag_upd[0]),
+    .tag_upd_stale_o  (tag_upd_stale[0]),
     .tag_upd_ready_i  (tag_upd_ready[0]),
+    .tag_fill_i       (tag_fill),
     .busy_i           (busy),
     .mshr_view_i      (mshr_view),
     .victim_view_i    (victim_view),

@@ -50,6 +50,8 @@ module tb;
   logic tag_upd_valid_o;
   tag_update_t tag_upd_o;
   logic tag_upd_ready_i;
+  logic tag_upd_stale_o;
+  tag_fill_t tag_fill_i;
   busy_line_t [MaxRings-1:0][SnoopStages-1:0] busy_i;
   mshr_view_t [Mshrs-1:0] mshr_view_i;
   victim_view_t [Victims-1:0] victim_view_i;
@@ -114,7 +116,9 @@ module tb;
     .mru_way_o        (mru_way_o),
     .tag_upd_valid_o  (tag_upd_valid_o),
     .tag_upd_o        (tag_upd_o),
+    .tag_upd_stale_o  (tag_upd_stale_o),
     .tag_upd_ready_i  (tag_upd_ready_i),
+    .tag_fill_i       (tag_fill_i),
     .busy_i           (busy_i),
     .mshr_view_i      (mshr_view_i),
     .victim_view_i    (victim_view_i),
@@ -275,7 +279,16 @@ module tb;
     return -1;
   endfunction
 
+  // Lines installed by the models are fills, shown to the DUT in the next cycle
+  tag_fill_t fill_queue[$];
+  int unsigned writes_dropped = 0;
+
   task automatic install_line(line_addr_t addr, int way, line_state_t state, line_data_t data);
+    tag_fill_t fill;
+    fill.valid = 1'b1;
+    fill.addr = addr;
+    fill.way = way_idx_t'(way);
+    fill_queue.push_back(fill);
     tag_mem[set_of(addr)][way].addr = addr;
     tag_mem[set_of(addr)][way].state = state;
     data_mem[set_of(addr)][way] = data;
@@ -542,6 +555,7 @@ module tb;
   // Reset of every model
   // ---------------------------------------------------------------------------
   task automatic reset_models();
+    fill_queue.delete();
     for (int s = 0; s < Sets; s++) begin
       mru_mem[s] = '0;
       for (int w = 0; w < Ways; w++) begin
@@ -688,6 +702,7 @@ module tb;
     snoop_model();
     drive_probers();
     drive_stalls();
+    tag_fill_i <= (fill_queue.size() != 0) ? fill_queue.pop_front() : '0;
   endtask
 
   task automatic trace_cycle(bit req_fire, bit wb_fire, bit rsp_fire, bit probe_fire,
@@ -985,6 +1000,14 @@ module tb;
 
   task automatic check_and_apply_update(bit from_hit);
     tag_way_t entry;
+    bit l1_only;
+    l1_only = !tag_upd_o.mask.tag && (tag_upd_o.mask.l1_present || tag_upd_o.mask.l1_unique);
+    if (l1_only && (tag_upd_stale_o || (tag_fill_i.valid && tag_fill_i.way == tag_upd_o.way &&
+        set_of(tag_fill_i.addr) == set_of(tag_upd_o.addr) && tag_fill_i.addr != tag_upd_o.addr))) begin
+      // the tag array drops an L1-bit write whose way was filled with another line
+      writes_dropped++;
+      return;
+    end
     entry = tag_mem[set_of(tag_upd_o.addr)][tag_upd_o.way];
     if (entry.addr != tag_upd_o.addr && !tag_upd_o.mask.tag) begin
       fail($sformatf("tag write for line %h lands on way holding %h", tag_upd_o.addr, entry.addr));
@@ -1533,6 +1556,15 @@ module tb;
           if (answer.had_copy && !probe_done_o[p].had_copy) fail("done pulse lost had_copy");
           if (probe_done_o[p].dirty && !answer.dirty) claim_writeback(item.req);
           entry = tag_mem[set_of(item.req.addr)][item.req.way];
+          if (p == int'(PROBER_MSHR) && entry.addr == item.req.addr) begin
+            // the MSHR writes the L1 bits with its fill, modelled here
+            entry.state.l1_unique = 1'b0;
+            if (item.req.kind == PROBE_INVALIDATE || !probe_done_o[p].had_copy) begin
+              entry.state.l1_present = 1'b0;
+            end
+            if (probe_done_o[p].dirty) entry.state.dirty = 1'b1;
+            tag_mem[set_of(item.req.addr)][item.req.way] = entry;
+          end
           if (entry.addr == item.req.addr && (entry.state.l1_unique ||
               (item.req.kind == PROBE_INVALIDATE && entry.state.l1_present))) begin
             fail("L1 bits not cleared by the time of the done pulse");
@@ -2331,6 +2363,7 @@ module tb;
     for (int i = 0; i < DataReadLatency; i++) read_pipe_valid[i] = 1'b0;
     tag_rd_ready_i = 1'b1;
     tag_upd_ready_i = 1'b1;
+    tag_fill_i = '0;
     gnt_allow = 1'b1;
     beat_ready_i = 1'b1;
     core_rsp_ready_i = 1'b1;
@@ -2368,6 +2401,7 @@ module tb;
              test_name, responses, hits, allocs, merges, victims, probes_done);
     $display("%s: %0d writebacks kept, %0d dropped", test_name, writebacks_kept,
              writebacks_dropped);
+    $display("%s: %0d L1-bit writes dropped after a fill of their way", test_name, writes_dropped);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;

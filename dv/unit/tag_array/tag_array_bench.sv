@@ -50,6 +50,8 @@ module tag_array_bench #(
   logic             [Writers-1:0]           upd_valid;
   tag_update_t      [Writers-1:0]           upd;
   logic             [Writers-1:0]           upd_ready;
+  logic             [Writers-1:0]           upd_stale;
+  tag_fill_t                                fill;
   busy_line_t       [  Rings-1:0]           snoop_rd;
   tag_way_t         [  Rings-1:0][Ways-1:0] snoop_ways;
   snoop_tag_write_t [  Rings-1:0]           snoop_wr;
@@ -70,7 +72,9 @@ module tag_array_bench #(
     .mru_way_i      (mru_way),
     .upd_valid_i    (upd_valid),
     .upd_i          (upd),
+    .upd_stale_i    (upd_stale),
     .upd_ready_o    (upd_ready),
+    .fill_o         (fill),
     .snoop_rd_i     (snoop_rd),
     .snoop_rd_ways_o(snoop_ways),
     .snoop_wr_i     (snoop_wr)
@@ -255,9 +259,48 @@ module tag_array_bench #(
 
   // Each cycle is checked and retired at the falling edge, with the inputs that
   // were set 2 ns after the rising edge
+  // Writes as the units make them: only the MSHR file (writer 1) writes the
+  // tag and the evict unit (writer 2) no L1 bits. A core port write of L1
+  // bits names the line its way holds now.
+  logic [Writers-1:0] offer_held;
+  logic [Writers-1:0] stale_seen;
+  tag_fill_t          fill_prev;
+  int unsigned        dropped_writes = 0;
+
+  function automatic bit l1_only(tag_update_t update);
+    return !update.mask.tag && (update.mask.l1_present || update.mask.l1_unique);
+  endfunction
+
+  function automatic bit refills(tag_fill_t fill_seen, tag_update_t update);
+    return fill_seen.valid && fill_seen.way == update.way &&
+        set_of(fill_seen.addr) == set_of(update.addr) && fill_seen.addr != update.addr;
+  endfunction
+
+  function automatic void legalize(int writer);
+    set_t set;
+    if (writer != 1) upd[writer].mask.tag = 1'b0;
+    if (writer == 2) begin
+      upd[writer].mask.l1_present = 1'b0;
+      upd[writer].mask.l1_unique  = 1'b0;
+    end
+    if (l1_only(upd[writer])) begin
+      set = set_of(upd[writer].addr);
+      upd[writer].addr[LineAddrBits-1:SetBits] = gold_tag[set][upd[writer].way];
+    end
+  endfunction
+
   function automatic void check_cycle();
     logic [Writers-1:0] accepted;
+    logic [Writers-1:0] dropped;
+    tag_fill_t fill_now;
     bit core_accept;
+
+    for (int writer = 0; writer < Writers; writer++) begin
+      if (upd_valid[writer] && !offer_held[writer]) begin
+        legalize(writer);
+        stale_seen[writer] = 1'b0;
+      end
+    end
 
     cycle++;
     if (cycle > WatchdogCycles) begin
@@ -330,12 +373,34 @@ module tag_array_bench #(
       fail("core lookup refused after the walk");
     end
 
-    // Retire this cycle's writes in order
+    // Retire this cycle's writes in order. An L1-bit write is dropped when a
+    // fill of its way with another line was taken while it waited, or in the
+    // cycle before it was taken.
+    fill_now = '0;
     for (int unsigned writer = 0; writer < Writers; writer++) begin
-      if (accepted[writer]) begin
+      dropped[writer] = l1_only(upd[writer]) && (upd_stale[writer] ||
+                                                  refills(fill_prev, upd[writer]));
+      if (accepted[writer] && dropped[writer]) begin
+        dropped_writes++;
+      end else if (accepted[writer]) begin
         gold_update(upd[writer]);
       end
+      if (accepted[writer] && upd[writer].mask.tag) begin
+        fill_now.valid = 1'b1;
+        fill_now.addr  = upd[writer].addr;
+        fill_now.way   = upd[writer].way;
+      end
     end
+    if (fill !== fill_prev) begin
+      fail("fill output does not show the tag write taken in the last cycle");
+    end
+    for (int unsigned writer = 0; writer < Writers; writer++) begin
+      offer_held[writer] = upd_valid[writer] && !accepted[writer];
+      if (offer_held[writer] && l1_only(upd[writer])) begin
+        stale_seen[writer] = stale_seen[writer] || refills(fill_prev, upd[writer]);
+      end
+    end
+    fill_prev = fill_now;
     // The inputs of a ring left out of the build are ignored
     for (int unsigned ring = 0; ring < Rings; ring++) begin
       if (snoop_wr[ring].valid && ring_on(ring)) begin
@@ -416,6 +481,7 @@ module tag_array_bench #(
       core_valid = 1'b0;
     end
     upd_valid  = upd_valid & ~upd_taken;
+    upd_stale  = stale_seen & upd_valid & offer_held;
     core_taken = 1'b0;
     upd_taken  = '0;
   endtask
@@ -492,6 +558,10 @@ module tag_array_bench #(
     rst_n = 1'b0;
     idle_inputs();
     gold_clear();
+    offer_held = '0;
+    stale_seen = '0;
+    upd_stale = '0;
+    fill_prev = '0;
     finish_cycle();
     repeat (hold_cycles) begin
       start_cycle();
@@ -858,6 +928,7 @@ module tag_array_bench #(
     $display(
         "[%s] %0d cycles, %0d core and %0d snoop results checked, %0d same-cycle writes left out",
         NAME, cycle, checked_core, checked_snoop, same_cycle_hits);
+    $display("[%s] %0d L1-bit writes dropped after a fill of their way", NAME, dropped_writes);
     if (errors != 0) begin
       $fatal(1, "[%s] %0d errors", NAME, errors);
     end
