@@ -261,17 +261,17 @@ way only. The registered snoop write is newer than every registered core-side
 request, so it clears their token and prio fields for its way, which keeps a
 stale core-side count from landing after it.
 
-Core-side writes of L1 bits name their whole line, and they land only while
-the way still holds that line. A unit chooses the way some cycles before its
-write is taken, so the tag array shows every tag write it took in the cycle
-before (``tag_fill_t``), the units that hold an L1-bit write (the hit
-pipeline's held writes, the writeback buffer and the probe service, from the
-cycle a prober offers its probe) mark it stale when a fill names its set and
-way with another line, and the tag array drops a stale write or one taken
-right after such a fill. Evictions are not watched, because they keep the tag
-and the back-invalidation's own write must still reach the evicted way. An
-MSHR's own probe writes no tag at all, since its way may still hold the victim
-and the MSHR carries the answer into the tag write of its fill.
+Core-side writes of L1 bits name their whole line and land only while the way
+still holds that line. A unit chooses the way some cycles before its write is
+taken, and the way can be filled with another line in between. The tag array
+therefore shows each tag write one cycle after taking it (``tag_fill_t``).
+The hit pipeline's held writes, the writeback buffer and the probe service
+(from the cycle a prober offers its probe) mark a waiting write stale when a
+fill names its set and way with another line, and the tag array drops stale
+writes as well as those taken in the cycle after such a fill. Evictions keep
+the tag and are not watched, because the back-invalidation's own write must
+still reach the evicted way. An MSHR's own probe writes no tag, since its way
+may still hold the victim and the MSHR carries the answer into its fill.
 
 A read result is the RAM word with the writes it did not see laid over it,
 oldest first: the writes that landed in the cycle of the read, the registered
