@@ -84,17 +84,19 @@ module tst_core_tag_port #(
 
   // Held writes whose way was filled with another line. The tag array itself
   // checks the fill of the cycle a write is taken in.
-  function automatic logic refills(tag_fill_t fill, tag_update_t update);
-    return fill.valid && (fill.way == update.way) &&
-        (fill.addr[SetBits-1:0] == update.addr[SetBits-1:0]) &&
-        (fill.addr != update.addr);
+  function automatic logic refills(tag_fill_t fill, tst_pkg::line_addr_t addr,
+                                    tst_pkg::way_idx_t way);
+    return fill.valid && (fill.way == way) && (fill.addr[SetBits-1:0] == addr[SetBits-1:0]) &&
+        (fill.addr != addr);
   endfunction
 
   logic orphan_stale;
   logic restore_stale;
 
-  assign orphan_stale  = orphan_q.stale || refills(fill_i, orphan_q.update);
-  assign restore_stale = restore_q.stale || refills(fill_i, restore_q.update);
+  assign orphan_stale = orphan_q.stale ||
+      refills(fill_i, orphan_q.update.addr, orphan_q.update.way);
+  assign restore_stale = restore_q.stale ||
+      refills(fill_i, restore_q.update.addr, restore_q.update.way);
 
   always_comb begin
     unique case (port_select)
@@ -121,12 +123,12 @@ module tst_core_tag_port #(
       restore_q.stale <= restore_stale;
       if (port_select == PORT_HIT && !tag_upd_ready_i) begin
         orphan_q.valid   <= 1'b1;
-        orphan_q.stale   <= refills(fill_i, hit_upd_i);
+        orphan_q.stale   <= refills(fill_i, hit_upd_i.addr, hit_upd_i.way);
         orphan_q.update  <= hit_upd_i;
         orphan_q.restore <= restore_upd_i;
       end else if (port_select == PORT_HIT && !hit_granted_i) begin
         restore_q.valid  <= 1'b1;
-        restore_q.stale  <= refills(fill_i, hit_upd_i);
+        restore_q.stale  <= refills(fill_i, hit_upd_i.addr, hit_upd_i.way);
         restore_q.update <= restore_upd_i;
       end else if (port_select == PORT_ORPHAN && tag_upd_ready_i) begin
         orphan_q.valid   <= 1'b0;
