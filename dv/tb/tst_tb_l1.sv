@@ -47,7 +47,9 @@ module tst_tb_l1 #(
     bit accepted;
     bit seen;
     bit done;
+    bit l1_hit;
     line_addr_t addr;
+    op_e op;
     core_req_kind_e kind;
     longint unsigned offer_cycle;
     longint unsigned accept_cycle;
@@ -99,6 +101,8 @@ module tst_tb_l1 #(
   bit probe_announced;
   bit rsp_in_beat;
   int unsigned rsp_current_id;
+  bit offer_held;
+  core_req_t held_req;
   probe_rsp_t answer_beats[2];
   int unsigned answer_count;
   int unsigned answer_index;
@@ -152,6 +156,25 @@ module tst_tb_l1 #(
       if (store_q[index].addr == addr) store_done(index);
       else index++;
     end
+  endfunction
+
+  // Access served by the copy the L1 holds now, without a request
+  function automatic bit l1_serves(op_e op, line_addr_t addr);
+    return op == OP_LOAD ? state_of(addr) != L1_INVALID : state_of(addr) == L1_UNIQUE;
+  endfunction
+
+  function automatic void serve_from_l1(op_e op, line_addr_t addr);
+    if (op == OP_LOAD) begin
+      env::ref_check_load(stop, addr, contents[addr], state_of(addr) == L1_UNIQUE, "L1 hit");
+    end else begin
+      perform_store(addr);
+    end
+    l1_hits++;
+  endfunction
+
+  function automatic core_req_kind_e kind_for(op_e op, line_addr_t addr);
+    if (op == OP_LOAD) return CORE_READ_SHARED;
+    return state_of(addr) == L1_SHARED ? CORE_UPGRADE : CORE_READ_UNIQUE;
   endfunction
 
   // Last beat of a grant: install the line and check what the load sees
@@ -356,6 +379,7 @@ module tst_tb_l1 #(
       probe_announced = 1'b0;
       rsp_in_beat = 1'b0;
       answer_count = 0;
+      offer_held = 1'b0;
       first_ready_cycle[stop] = 0;
     end else begin
       bit req_busy;
@@ -366,8 +390,33 @@ module tst_tb_l1 #(
       // Ready outputs of the L2 stay low in reset; note the first request slot after it
       if (core_req_ready_i && first_ready_cycle[stop] == 0) first_ready_cycle[stop] = now;
 
+      // Own offers: the kind fits the copy held when valid rises, and the
+      // request is held unchanged until taken
+      if (offer_held) begin
+        if (!core_req_valid_o || core_req_o != held_req) begin
+          env::fail(
+              $sformatf(
+              "L1 %0d: request %0d withdrawn or changed before it was accepted", stop, held_req.id
+              ));
+        end
+      end else if (core_req_valid_o) begin
+        automatic l1_state_e held = state_of(core_req_o.addr);
+        if (core_req_o.kind == CORE_UPGRADE ? held != L1_SHARED : held != L1_INVALID) begin
+          env::fail($sformatf(
+                    "L1 %0d: offers %s %0d for line %h while it holds the line %s",
+                    stop,
+                    core_req_o.kind.name(),
+                    core_req_o.id,
+                    core_req_o.addr,
+                    held.name()
+                    ));
+        end
+      end
+      offer_held = core_req_valid_o && !core_req_ready_i;
+      held_req   = core_req_o;
+
       // Requests
-      req_busy = core_req_valid_o;
+      req_busy   = core_req_valid_o;
       if (core_req_valid_o && core_req_ready_i) begin
         automatic int unsigned id = req_q.pop_front();
         automatic line_addr_t  addr = table_q[id].addr;
@@ -380,20 +429,6 @@ module tst_tb_l1 #(
         table_q[id].accept_cycle = now;
         l2_requests++;
         req_busy = 1'b0;
-      end
-      if (!req_busy) begin
-        if (req_q.size() != 0 && (fixed_timing || !env::chance(knob_req_gap))) begin
-          core_req_t req;
-          req = '0;
-          req.id = core_id_t'(req_q[0]);
-          req.kind = table_q[req_q[0]].kind;
-          req.addr = table_q[req_q[0]].addr;
-          core_req_valid_o <= 1'b1;
-          core_req_o <= req;
-          table_q[req_q[0]].offer_cycle = now + 1;
-        end else begin
-          core_req_valid_o <= 1'b0;
-        end
       end
 
       // Responses: a first beat opens its line, the last closes it
@@ -500,6 +535,37 @@ module tst_tb_l1 #(
           core_wb_valid_o <= 1'b0;
         end
       end
+
+      // Next request. We take its kind from the copy as this cycle leaves it,
+      // and queued accesses that the copy can serve complete here without one.
+      if (!req_busy) begin
+        while (req_q.size() != 0 && l1_serves(
+            table_q[req_q[0]].op, table_q[req_q[0]].addr
+        )) begin
+          automatic int unsigned id = req_q.pop_front();
+          serve_from_l1(table_q[id].op, table_q[id].addr);
+          table_q[id].l1_hit = 1'b1;
+          table_q[id].done   = 1'b1;
+          env::count_cover("queued access served by the L1");
+        end
+        if (req_q.size() != 0 && (fixed_timing || !env::chance(knob_req_gap))) begin
+          automatic int unsigned id = req_q[0];
+          core_req_t req;
+          req = '0;
+          req.id = core_id_t'(id);
+          req.kind = kind_for(table_q[id].op, table_q[id].addr);
+          req.addr = table_q[id].addr;
+          table_q[id].kind = req.kind;
+          table_q[id].offer_cycle = now + 1;
+          if (line_order.exists(req.addr) && line_order[req.addr].size() != 0) begin
+            env::count_cover("request offered while its line has one open");
+          end
+          core_req_valid_o <= 1'b1;
+          core_req_o <= req;
+        end else begin
+          core_req_valid_o <= 1'b0;
+        end
+      end
     end
   end
 
@@ -537,9 +603,10 @@ module tst_tb_l1 #(
     aborted = epoch != my_epoch || !rst_ni;
   endtask
 
-  task automatic send(int unsigned ticket, core_req_kind_e kind, line_addr_t addr,
-                      int unsigned my_epoch, output bit aborted);
+  task automatic send(int unsigned ticket, op_e op, line_addr_t addr, int unsigned my_epoch,
+                      output bit served, output bit aborted);
     int id = -1;
+    served  = 1'b0;
     aborted = 1'b0;
     while (id < 0) begin
       for (int candidate = 0; candidate < Ids; candidate++) begin
@@ -557,18 +624,26 @@ module tst_tb_l1 #(
     table_q[id].accepted = 1'b0;
     table_q[id].seen = 1'b0;
     table_q[id].done = 1'b0;
+    table_q[id].l1_hit = 1'b0;
     table_q[id].addr = addr;
-    table_q[id].kind = kind;
+    table_q[id].op = op;
+    table_q[id].kind = CORE_READ_SHARED;
     table_q[id].offer_cycle = 0;
     table_q[id].beats = 0;
     table_q[id].has_data = 1'b0;
     req_q.push_back(id);
-    results[ticket].sent = 1'b1;
-    results[ticket].kind = kind;
     while (!table_q[id].done) begin
       wait_cycle(my_epoch, aborted);
       if (aborted) return;
     end
+    if (table_q[id].l1_hit) begin
+      served = 1'b1;
+      results[ticket].l1_hit = 1'b1;
+      table_q[id].used = 1'b0;
+      return;
+    end
+    results[ticket].sent = 1'b1;
+    results[ticket].kind = table_q[id].kind;
     results[ticket].grant = table_q[id].grant;
     results[ticket].has_data = table_q[id].has_data;
     results[ticket].data = table_q[id].data;
@@ -580,26 +655,20 @@ module tst_tb_l1 #(
 
   task automatic execute(cmd_t cmd, int unsigned my_epoch);
     bit aborted = 1'b0;
+    bit served = 1'b0;
     line_addr_t addr = cmd.addr;
     case (cmd.op)
-      OP_LOAD: begin
-        if (state_of(addr) != L1_INVALID) begin
-          env::ref_check_load(stop, addr, contents[addr], state_of(addr) == L1_UNIQUE, "L1 hit");
+      OP_LOAD, OP_STORE: begin
+        if (l1_serves(cmd.op, addr)) begin
+          serve_from_l1(cmd.op, addr);
           results[cmd.ticket].l1_hit = 1'b1;
-          l1_hits++;
         end else begin
-          send(cmd.ticket, CORE_READ_SHARED, addr, my_epoch, aborted);
-        end
-      end
-      OP_STORE: begin
-        if (state_of(addr) == L1_UNIQUE) begin
-          perform_store(addr);
-          results[cmd.ticket].l1_hit = 1'b1;
-          l1_hits++;
-        end else begin
-          send(cmd.ticket, state_of(addr) == L1_SHARED ? CORE_UPGRADE : CORE_READ_UNIQUE, addr,
-               my_epoch, aborted);
-          while (!aborted && access_pending.exists(addr)) wait_cycle(my_epoch, aborted);
+          send(cmd.ticket, cmd.op, addr, my_epoch, served, aborted);
+          while (cmd.op == OP_STORE && !aborted && !served && access_pending.exists(
+              addr
+          )) begin
+            wait_cycle(my_epoch, aborted);
+          end
         end
       end
       default: begin
