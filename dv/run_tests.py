@@ -217,13 +217,19 @@ def main():
                 print(f"SKIP  {sim.name} {d}: listed in {d}/skip_simulators", flush=True)
     compiles = [(sim, d) for sim in sims for d in directories if runs_in(sim, d)]
 
-    # Builds share the cores, but each keeps at least two compile jobs so that a
-    # single large testbench does not build on one core
-    compile_jobs = max(2, args.jobs // len(directories))
+    # Builds share the cores. A top-level ring takes far longer to build than a
+    # unit bench, so it gets half the cores and starts first, and a unit bench
+    # keeps at least two jobs so that it does not build on one core.
+    def compile_jobs(directory):
+        if directory.startswith("dv/top/"):
+            return max(2, args.jobs // 2)
+        return max(2, args.jobs // len(directories))
+
+    compiles.sort(key=lambda item: not item[1].startswith("dv/top/"))
     built = {}
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         futures = {pool.submit(compile_directory, sim, d, build_root, args.compile_timeout,
-                               compile_jobs): (sim, d) for sim, d in compiles}
+                               compile_jobs(d)): (sim, d) for sim, d in compiles}
         for future in concurrent.futures.as_completed(futures):
             sim, d = futures[future]
             ok, out, seconds = future.result()
