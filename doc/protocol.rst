@@ -352,6 +352,16 @@ next stop with buffer room), and it is back empty N cycles after the bit was
 set. A ready message therefore waits at most 2N - 1 = 31 cycles. The one
 exception is a return that finds no buffer room, which adds a revolution.
 
+A snoop answer is offered to the stop two cycles after its request arrives,
+so a home slot that passed in those two cycles would cost it a whole extra
+revolution. To avoid this, an agent's stop also sets the want bit of its
+token and data home slots while a snooped request is in snoop stage 0 or 1,
+before it knows whether the request draws an answer. A snoop answer then
+leaves within 2N = 32 cycles of its request's arrival at full load. The cost
+is that a guess for a request that draws no answer keeps the home slot empty
+until it passes again, and under heavy request traffic the home slots are
+reserved more often than they are used.
+
 Slot numbers come from the slot mark (see ``interface.rst``, section Ring).
 Stop 0 sets ``mark`` on the slot it drives in its first cycle after reset,
 and every stop aligns its slot counter when the marked slot arrives and

@@ -2,7 +2,8 @@
 // Each stop counts the slots passing it from the marked slot (slot 0) and owns
 // slot stop_id. It fills an empty slot whose want bit is clear, or its own home
 // slot whatever the bit, and sets the want bit of its home slot whenever that
-// slot passes while a message is waiting that cannot go into it.
+// slot passes while a message is waiting that cannot go into it, or while the
+// stop asks for the slot ahead of a message (reserve_i).
 module tst_ring_slot #(
   parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault
 ) (
@@ -14,6 +15,7 @@ module tst_ring_slot #(
   input  logic              free_i,
   input  logic              pending_i,
   input  logic              allowed_i,
+  input  logic              reserve_i,
   output logic              fire_o,
   output logic              mark_o,
   output logic              want_o,
@@ -50,7 +52,7 @@ module tst_ring_slot #(
   // Placement and reservation
   assign home = aligned_q && (slot_now == stop_id_i);
   assign fire_o = pending_i && allowed_i && aligned_q && free_i && (!want_i || home);
-  assign want_o = home ? (pending_i && !fire_o) : want_i;
+  assign want_o = home ? ((pending_i && !fire_o) || reserve_i) : want_i;
   assign aligned_o = aligned_q;
 
 `ifndef SYNTHESIS
@@ -66,6 +68,10 @@ module tst_ring_slot #(
   a_wanted_slot_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni) want_i && !home |-> !fire_o && want_o)
   else $error("tst_ring_slot: another stop's wanted slot was filled or released");
+
+  a_reserve_sets_want :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) home && reserve_i |-> want_o)
+  else $error("tst_ring_slot: home slot passed unreserved while the stop reserved it");
 
   a_aligned_stays :
   assert property (@(posedge clk_i) disable iff (!rst_ni) aligned_q |=> aligned_q)

@@ -131,6 +131,7 @@ module tst_ring_stop #(
     .free_i   (req_free),
     .pending_i(act && req_inject_valid_i),
     .allowed_i(!busy_hit),
+    .reserve_i(1'b0),
     .fire_o   (req_fire),
     .mark_o   (req_mark),
     .want_o   (req_want),
@@ -377,6 +378,24 @@ module tst_ring_stop #(
   // ---------------------------------------------------------------------------
   // Token and data injection
   // ---------------------------------------------------------------------------
+  // An answer is offered two cycles after its request arrives, and a ready
+  // answer can wait 2N-1 cycles for its reserved home slot. We reserve the home
+  // slots while any snooped request is in stage 0 or 1, before we know whether
+  // it draws an answer, so the wait counts from the request's arrival. A wrong
+  // guess leaves the home slot empty until it passes again.
+  logic snoop_q;
+  logic snoop_early;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snoop_q <= 1'b0;
+    end else begin
+      snoop_q <= snoop_req_o.valid;
+    end
+  end
+
+  assign snoop_early = snoop_req_o.valid || snoop_q;
+
   assign tok_free  = !ring_tok_i.valid || tok_take || tok_error || tok_ret;
   assign data_free = !ring_data_i.valid || data_take || data_error || data_ret;
 
@@ -391,6 +410,7 @@ module tst_ring_stop #(
     .free_i   (tok_free),
     .pending_i(act && tok_inject_valid_i),
     .allowed_i(1'b1),
+    .reserve_i(snoop_early),
     .fire_o   (tok_fire),
     .mark_o   (tok_mark),
     .want_o   (tok_want),
@@ -408,6 +428,7 @@ module tst_ring_stop #(
     .free_i   (data_free),
     .pending_i(act && data_inject_valid_i),
     .allowed_i(1'b1),
+    .reserve_i(snoop_early),
     .fire_o   (data_fire),
     .mark_o   (data_mark),
     .want_o   (data_want),

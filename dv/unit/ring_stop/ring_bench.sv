@@ -325,6 +325,7 @@ module ring_bench #(
   mshr_view_t [M-1:0] seen_view [N];
   bit         m_aligned     [N] [3];
   int         m_placed      [N] [3];
+  bit         m_snoop_q     [N];
   int         req_sent_cycle[N] [$];
   line_addr_t req_sent_addr [N] [$];
 
@@ -572,6 +573,8 @@ module ring_bench #(
     bit         fire      [3];
     bit         own;
     bit         hold;
+    bit         snooped;
+    bit         reserve;
     verdict_t   vt;
     verdict_t   vd;
     bit         data_ret;
@@ -590,6 +593,10 @@ module ring_bench #(
     end
     marks_in = '{ri.mark, ti.mark, di.mark};
     wants_in = '{ri.want, ti.want, di.want};
+
+    // Home slots are reserved while a snooped request is in stage 0 or 1
+    snooped = act && ri.valid && int'(ri.source) != s;
+    reserve = snooped || m_snoop_q[s];
 
     // Slot numbering, counted from the marked slot
     for (int k = 0; k < 3; k++) begin
@@ -740,6 +747,7 @@ module ring_bench #(
     for (int k = 0; k < 3; k++) begin
       if (fire[k] && wants_in[k]) hit("filled own wanted slot");
       if (home[k] && pending[k] && !fire[k]) hit("want set");
+      if (k != SubReq && home[k] && reserve && !pending[k]) hit("want set ahead of an answer");
       if (pending[k] && free_slot[k] && wants_in[k] && !home[k] && m_aligned[s][k])
         hit("skipped a wanted slot");
       if (place[k]) hit("mark placed");
@@ -768,7 +776,7 @@ module ring_bench #(
       next_tok.store_pending = vt.after.store_pending;
     end
     next_tok.valid = fire[SubTok] || !free_slot[SubTok];
-    next_tok.want = home[SubTok] ? (pending[SubTok] && !fire[SubTok]) : wants_in[SubTok];
+    next_tok.want = home[SubTok] ? (pending[SubTok] && !fire[SubTok]) || reserve : wants_in[SubTok];
     next_tok.mark = marks_in[SubTok] || place[SubTok];
 
     next_data = di;
@@ -785,7 +793,8 @@ module ring_bench #(
       next_data.store_pending = vd.after.store_pending;
     end
     next_data.valid = fire[SubData] || !free_slot[SubData];
-    next_data.want = home[SubData] ? (pending[SubData] && !fire[SubData]) : wants_in[SubData];
+    next_data.want = home[SubData] ? (pending[SubData] && !fire[SubData]) || reserve
+        : wants_in[SubData];
     next_data.mark = marks_in[SubData] || place[SubData];
 
     exp_req[s] = next_req;
@@ -844,6 +853,7 @@ module ring_bench #(
     end
 
     // Slot counters
+    m_snoop_q[s] = snooped;
     for (int k = 0; k < 3; k++) begin
       m_slot[s][k] = (idx[k] + 1) % N;
       m_aligned[s][k] = m_aligned[s][k] || marks_in[k];
@@ -857,6 +867,7 @@ module ring_bench #(
       m_placed[s][k] = 0;
       hs[s][k] = 0;
     end
+    m_snoop_q[s] = 0;
     exp_set[s] = 0;
     exp_take_tok[s] = '0;
     exp_take_data[s] = '0;
@@ -2089,6 +2100,7 @@ module ring_bench #(
               "data error ERR_PRIO_RETURN",
               "P return passed",
               "want set",
+              "want set ahead of an answer",
               "filled own wanted slot",
               "skipped a wanted slot",
               "mark placed",
