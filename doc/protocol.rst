@@ -25,7 +25,10 @@ Line state
 
 An agent holds a token count t (0 to 16, P included), the P bit and a dirty
 bit. Dirty implies P, and t of at least 1 implies valid data. Memory holds all
-16 tokens of a line or none, kept as one bit per line.
+16 tokens of a line or none, kept as one bit per line. A message with P carries
+the line and the dirty bit as they are when the message leaves the stop, so it
+is dirty whenever a store has not yet reached memory, even one the L1 handed
+back after the answer was decided.
 
 .. list-table::
    :header-rows: 1
@@ -351,6 +354,16 @@ N hops (a request at its source, a response at its taker, a return at the
 next stop with buffer room), and it is back empty N cycles after the bit was
 set. A ready message therefore waits at most 2N - 1 = 31 cycles. The one
 exception is a return that finds no buffer room, which adds a revolution.
+
+A snoop answer is offered to the stop two cycles after its request arrives,
+so a home slot that passed in those two cycles would cost it a whole extra
+revolution. To avoid this, an agent's stop also sets the want bit of its
+token and data home slots while a snooped request is in snoop stage 0 or 1,
+before it knows whether the request draws an answer. A snoop answer then
+leaves within 2N = 32 cycles of its request's arrival at full load. The cost
+is that a guess for a request that draws no answer keeps the home slot empty
+until it passes again, and under heavy request traffic the home slots are
+reserved more often than they are used.
 
 Slot numbers come from the slot mark (see ``interface.rst``, section Ring).
 Stop 0 sets ``mark`` on the slot it drives in its first cycle after reset,
