@@ -217,19 +217,32 @@ module tst_core_wb #(
     end
   end
 
-  // Beat writes, oldest kept entry first
+  // Beat writes, oldest kept entry first. An offered beat stays locked until
+  // it is taken, because an older entry can become eligible in the meantime.
   logic beat_found;
   wb_idx_t beat_idx;
   logic beat_second;
+  logic beat_lock_q;
+  wb_idx_t beat_lock_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_lock_q     <= 1'b0;
+      beat_lock_idx_q <= '0;
+    end else begin
+      beat_lock_q     <= beat_valid_o && !beat_ready_i;
+      beat_lock_idx_q <= beat_idx;
+    end
+  end
 
   always_comb begin
-    beat_found = 1'b0;
-    beat_idx   = '0;
+    beat_found = beat_lock_q;
+    beat_idx   = beat_lock_idx_q;
     for (int i = WB_ENTRIES - 1; i >= 0; i--) begin
       wb_idx_t idx;
       idx = wb_idx_t'(head_q + wb_ptr_t'(i));
-      if (32'(i) < 32'(count) && entry_q[idx].looked && entry_q[idx].keep &&
-          !(&entry_q[idx].written) &&
+      if (!beat_lock_q && 32'(i) < 32'(count) && entry_q[idx].looked && entry_q[idx].keep &&
+          !entry_q[idx].stale && !(&entry_q[idx].written) &&
           ((|entry_q[idx].written) || !mshr_hold[idx] || line_probed[idx])) begin
         beat_found = 1'b1;
         beat_idx   = idx;
@@ -320,7 +333,8 @@ module tst_core_wb #(
   logic pop;
 
   assign pop = (count != 0) && entry_q[head_q[PtrBits-1:0]].complete &&
-      (dropped[head_q[PtrBits-1:0]] || entry_q[head_q[PtrBits-1:0]].done);
+      (dropped[head_q[PtrBits-1:0]] || entry_q[head_q[PtrBits-1:0]].done) &&
+      !(beat_valid_o && beat_idx == head_q[PtrBits-1:0]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
