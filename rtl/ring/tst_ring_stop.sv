@@ -342,11 +342,13 @@ module tst_ring_stop #(
     take_data_held_q <= take_data_d;
   end
 
+  // Gated with reset like the ring outputs, so a take register that starts
+  // set in simulation shows nothing before its first clock edge in reset
   always_comb begin
     take_tok_q        = take_tok_held_q;
-    take_tok_q.valid  = take_tok_valid_q;
+    take_tok_q.valid  = rst_ni && take_tok_valid_q;
     take_data_q       = take_data_held_q;
-    take_data_q.valid = take_data_valid_q;
+    take_data_q.valid = rst_ni && take_data_valid_q;
   end
 
   assign take_tok_o  = take_tok_q;
