@@ -297,3 +297,84 @@ Rows marked open are listed in the README's known issues.
        closed.
      - ``dv/unit/ring_stop``, ``dv/unit/mshr_file``,
        ``four_agents/proto_take_in_inject_cycle``
+   * - F13
+     - ``random_28``, line 0x420. A COLLECT claims a victim entry without P
+       while its back-invalidation is still out, and the entry is freed in the
+       cycle it becomes ready. The token answer waiting on it never leaves.
+     - serious
+     - Every claim holds the victim entry until the snoop pool releases it.
+     - ``four_agents/random_28``
+   * - F14
+     - ``random_33`` in Verilator, line 0x410. An answer from a victim entry
+       with P and all tokens leaves clean after the L1 answered its
+       back-invalidation dirty, so memory keeps the old line.
+     - serious
+     - A line read from the victim buffer takes the entry's dirty bit when it
+       is sent.
+     - ``four_agents/random_33``
+   * - F15
+     - A probe's, a held hit's or a writeback's L1-bit write lands after its
+       way was evicted and refilled, and changes the new line's L1 bits.
+     - serious
+     - Every L1-bit write names its line. Units holding such a write watch the
+       tag array's fills and drop it when its way is filled with another
+       line, and an MSHR's own probe writes no tag. A simulation-only shadow
+       of the tags checks every L1-bit write.
+     - ``dv/unit/core_port`` test ``probe_after_refill``,
+       ``four_agents/l1_bit_reuse``, ``four_agents/core_fill_evict``
+   * - F16
+     - ``random_bp_7`` on one ring. The writeback buffer changes its offered
+       beat when an older entry becomes eligible, which breaks the
+       valid/ready rule towards the data array.
+     - moderate
+     - An offered beat stays locked until it is taken, and a writeback whose
+       way was refilled writes no further beat.
+     - ``four_agents_one_ring/random_bp_7``
+   * - F17
+     - The hit pipeline shows its MSHR allocation, victim and merge offers for
+       one cycle and replays the request if they are not taken.
+     - moderate
+     - They are offered only in a cycle in which they are taken, and
+       assertions check that every offer of the core port is held.
+     - ``dv/unit/core_port``, the random tests
+   * - F18
+     - ``full_ring/snoop_latency`` at full load. The request reaches the
+       holder a cycle before its home slot, which passes during snoop stage 1
+       with no answer ready, and the answer waits another revolution: 33
+       cycles.
+     - moderate
+     - A stop sets the want bit on its token and data home slots while a
+       snooped request is in stage 0 or 1, so the wait counts from the
+       request's arrival.
+     - ``full_ring/snoop_latency``, ``dv/unit/ring_stop`` random tests
+   * - F19
+     - ``full_ring/snoop_probe_latency``. An answer that waits for the L1
+       leaves up to 8 cycles after the probe answer with one data slot in
+       four free.
+     - moderate
+     - Open. Two cycles turn the probe answer into the done signal and one
+       wakes the descriptor.
+     - ``full_ring/snoop_probe_latency`` (known issue)
+   * - F20
+     - Verilator from a random start state. The ring stop's registered take
+       starts set, sees no reset edge and shows a take in reset.
+     - minor
+     - The registered take's valid is gated with reset, like the ring
+       outputs.
+     - every top-level test in Verilator
+   * - F21
+     - ``random_bp``. The testbench L1 chose a request's kind when its command
+       started and offered a read for a line it had since been granted unique
+       and written, which the interface page does not allow.
+     - testbench
+     - The L1 model chooses the kind when it first offers the request and
+       checks that rule on its own offers.
+     - ``random_bp_1`` to ``random_bp_8`` in the three four-agent builds
+   * - F22
+     - A miss allocates its line while a snoop's probe of that line still
+       waits in its prober's queue, so two ways carry the line with
+       L1-present set for a few cycles.
+     - moderate
+     - Open. The probe queue must export its lines as hazards or watch the
+       tag array's fills.
+     - ``dv/unit/core_port`` test ``random_3`` showed it once

@@ -37,8 +37,12 @@ is ASAP7.
   `make model`.
 - Two counter-rotating rings (`CFG.RING_COUNT = 2`, a line on ring PA[6]) or
   one, and the exclusive grant (`CFG.EXCLUSIVE_GRANT`), chosen at build time.
-- 16 MSHRs with up to 4 merged core requests each, an 8-entry victim buffer,
-  a fixed 8-cycle hit pipeline, a non-stalling snoop pipeline per ring.
+- 16 MSHRs, each holding up to 4 core requests for its line (the L1 may keep
+  several requests per line outstanding), an 8-entry victim buffer, a fixed
+  8-cycle hit pipeline that never waits for snoop updates, and a
+  non-stalling snoop pipeline per ring.
+- Tag and state arrays in masked 1R1W register-file macros, duplicated for
+  core and snoop lookups; only the pseudo-LRU bits are flops.
 - APB registers (ID, configuration, error status, mask and capture, event
   counters) and `irq_o`; the C header is `sw/tst_l2c_regs.h`.
 
@@ -58,74 +62,68 @@ is ASAP7.
 The test command is `make test`. It compiles every test directory under `dv/`
 (a directory with a `tests.list`) in Verilator and in the second simulator and
 runs each test; `dv/known_issues.list` names tests known to fail, which run and
-are reported without failing the suite. Other targets: `make lint` (Verilator
-`-Wall` and slang on the four shipped builds), `make elab` (the synthesis
-tool's checks for latches, loops and drivers), `make mutants` (planted test
-bugs, `dv/mutants/mutants.tsv`), `make model` (the Murphi models, outside CI),
+are reported without failing the suite. The top-level directories are
+`one_agent`, `four_agents` (the random builds have 16-set caches),
+`four_agents_one_ring`, `four_agents_no_exclusive`, `full_ring` (14 full-size
+agents, second simulator only) and `full_ring_small` (the same ring with small
+caches, both simulators). Other targets: `make lint` (Verilator `-Wall` and
+slang on the four shipped builds), `make elab` (the synthesis tool's checks
+for latches, loops and drivers), `make mutants` (planted test bugs,
+`dv/mutants/mutants.tsv`), `make model` (the Murphi models, outside CI),
 `make synth` (full-size synthesis and timing at the slow corner). `.ci/run`
 runs lint, elab, test and mutants. The tools behind each target are listed in
 `tools/README.rst`.
 
 ## Measured results
 
-Figures below were measured by the named test, run by `make test`, unless
-another target is named. Targets are the requirements'.
+Figures below were measured by the named test, run by `make test` in the
+second simulator with seed 1, unless another target is named. Targets are the
+requirements'.
 
 | figure | target | measured | where |
 |---|---|---|---|
-| L2 hit, acceptance to first beat | 8 cycles | 8 cycles (read-shared and read-unique hits) | `one_agent/hit_latency`, `four_agents/hit_under_snoop` |
-| L2 hit while snoops take this agent's tokens | reported only | mean 9.8, max 18 cycles | `four_agents/hit_under_snoop` |
-| snoop answer injected, ring 75% occupied | 6 cycles | mostly 6, max 7 (missed) | `full_ring/snoop_latency` |
-| snoop answer injected, full load | 32 cycles | 20 to 24 cycles | `full_ring/snoop_latency` |
-| snoop answer at full load, one agent leaving reset late | 17 cycles, the specification's bound 6 + 2N-1 for N = 6 | 11 to 14 cycles | `four_agents/proto_slot_mark` |
-| 14 agents store to one line, last store done | 400 cycles | 281 cycles, zero retries | `full_ring/all_writers` |
+| L2 hit, acceptance to first beat | 8 cycles | 8 cycles (read-shared and read-unique hits) | `one_agent/hit_latency` |
+| L2 hit while snoops take this agent's tokens without data | 8 cycles | 8 cycles on all 64 hits | `four_agents/hit_under_token_snoops` |
+| L2 hit while the agent's own loads queue behind each other under snoop load | reported only | mean 8.9, max 17 cycles | `four_agents/hit_under_snoop` |
+| snoop answer injected, ring 75% occupied | 6 cycles | 3 to 6 cycles | `full_ring/snoop_latency` |
+| snoop answer injected, full load | 32 cycles | 18 to 23 cycles (26 with small caches) | `full_ring/snoop_latency`, `full_ring_small/snoop_latency` |
+| snoop answer after an L1 probe, ring 75% occupied | 6 cycles after the probe answer | clean 5 to 8, dirty 6 to 7 cycles (missed) | `full_ring/snoop_probe_latency` |
+| snoop answer at full load, one agent leaving reset late | 17 cycles, the specification's bound 6 + 2N-1 for N = 6 | 5 to 10 cycles | `four_agents/proto_slot_mark`, `proto_slot_mark_stop0` |
+| 14 agents store to one line, last store done | 400 cycles | 282 cycles, zero retries | `full_ring/all_writers`, `full_ring_small/all_writers` |
 | protocol models, every property | pass | pass, 171,160 and 324,402 states | `make model` |
-| full-size synthesis at the slow corner, 333 MHz | slack >= 0 | worst slack -9.0 ns, 565,000 cells (missed; run on an earlier RTL of this version) | `make synth` |
-
-The latency and full-ring figures were measured in the second simulator.
+| full-size synthesis at the slow corner, 333 MHz | slack >= 0 | worst slack SYNTH_SLACK ps, total negative slack SYNTH_TNS ns, SYNTH_CELLS cells, SYNTH_REGS registers, 84 macros (32 `fakeram7_256x256`, 52 `fakeregfile_128x64`) (missed) | `make synth` |
 
 ## Known issues
 
-Each line is a failing test, a missed target or a part not yet built. The
-failing tests are also in `dv/known_issues.list`, so `make test` runs and
-reports them without failing.
+Each line is a failing test, a missed target, a weakness or a part not yet
+built. Failing tests are also in `dv/known_issues.list`, so `make test` runs
+and reports them without failing.
 
-- Random traffic on four agents (`four_agents/random_1`, `random_2`) can
-  return the store before a line's latest one, so data can be lost; the
-  ordering of fills, writebacks and victim captures in one way is suspected.
-  `four_agents/random_3` stops completing in the second simulator, and
-  `four_agents/reset_traffic` fails in Verilator from a random start state.
-  None of these is triaged to a cause yet.
-- The rule that no local request leaves while a data message for its line is
-  queued at the stop (protocol chapter, Local order) is not built; the outbound
-  queue does not report queued data lines. `four_agents/proto_request_behind_hand_on`
-  shows the GETM leaving first.
-- `four_agents/proto_delayed_hand_on` does not yet build its case (second
-  review, case 4), so the fdest extension of a queued hand-on is checked only
-  by the snoop engine's unit test and the protocol model.
-- The snoop answer at 75% ring occupancy takes up to 7 cycles against the
-  6-cycle target (`full_ring/snoop_latency`).
-- Full-size synthesis misses 333 MHz by far (worst slack -9.0 ns from
-  `make synth`, one attempt). The tag state fields fall under the RAM wrappers'
-  macro threshold and are built from flops (about 37,000 per tag copy), and
-  the longest paths run through them; the arrays and the take paths are not
-  yet pipelined or timed unit by unit.
-- The snoop engine tracks queued P messages and hand-ons in a 16-entry table;
-  when it is full a passing request cannot extend them and can be lost. An
-  assertion catches it; no test reaches it.
-- A victim handed to a COLLECT is no longer answered from its entry before the
-  COLLECT leaves, and a late L1-bit write could land on a reused way; both were
-  found by reading the RTL and have no test yet.
+- Full-size synthesis misses 333 MHz (worst slack SYNTH_SLACK ps from
+  `make synth`, after two attempts at closure in this version). The worst
+  paths start at the ring request inputs and run through the stop's
+  own-request compare, snoop stage 0 and the request injection into the MSHR
+  views and the data bank row registers. The register block counts ring
+  events straight from the ring inputs through 32-bit adders (about
+  -0.8 ns). Place and route (`make pnr`) is not built.
+- A snoop answer that waits for an L1 probe leaves up to 8 cycles (clean) and
+  7 (dirty) after the probe answer with one data slot in four free, against 6
+  (`full_ring/snoop_probe_latency`). Two cycles are spent turning the probe
+  answer into the done signal and one waking the descriptor.
+- Home slots are reserved while any snooped request is in snoop stage 0 or
+  1, before the stop knows whether it must answer, so under heavy request
+  traffic home slots are often reserved and left empty.
+- A miss can allocate its line while a snoop's probe of the same line still
+  waits in its prober's queue, so for a few cycles two ways carry the line
+  with L1-present set. Found by a unit test that passes again after later
+  changes; not fixed.
+- The eviction unit's new offer handling (an offer that waits for a busy line
+  and is dropped after a claim) is reached by the unit tests only; no
+  top-level test reaches it.
+- The hold on local requests behind queued data works on 32 line groups, so a
+  request can wait behind another line's data message; the wait has no
+  stated bound.
 - A return that finds no return-buffer room adds a revolution to the
-  injection bound (a limit of the protocol). Core lookups are delayed while
-  snoops take this agent's tokens (hits up to 18 cycles, a limit of the
-  architecture).
-- The 16-stop ring (`dv/top/full_ring`) runs in the second simulator only: its
-  Verilator build ran past the runner's 20-minute compile limit
-  (`dv/top/full_ring/skip_simulators`).
-- `.ci/run` takes about 15 minutes on 8 cores, against an aim of ten; most of
-  it is the Verilator build of the MSHR file's unit testbench and of the
-  four-agent ring.
-- Line and branch coverage, formal proofs and place and route (`make pnr`) are
-  not built yet. The one-ring and no-exclusive-grant builds are linted and
-  checked by `make elab` but not simulated at the top level.
+  injection bound (a limit of the protocol).
+- Line and branch coverage and formal proofs are not built yet. `.ci/run`
+  takes about CI_MINUTES minutes on 8 cores.
