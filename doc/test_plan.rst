@@ -433,6 +433,45 @@ Full ring (``dv/top/full_ring``)
 
 ``full_ring_small`` runs the same four tests with 16-set caches.
 
+Unit testbenches
+----------------
+
+The hardest units have testbenches of their own under ``dv/unit/``, each with
+its own model of the unit's channels. These tests cover cases that are hard to
+reach from the ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - ``snoop_engine/open_burst``
+     - With the ring closed, up to the open-message bound less four queued
+       messages with P, more than 16 open at once and at least 100 merges.
+       The queued-line report is checked every cycle.
+   * - ``evict/collect_window``
+     - A request passes 0 to 8 cycles after a victim is handed to its
+       COLLECT. Every victim has exactly one outcome (answered or injected),
+       and both outcomes occur.
+   * - ``evict/full_mixed``, ``evict/offer_withdrawn``
+     - Eight victims of all three kinds held while the receivers refuse them,
+       a ninth refused, claims while offers wait, and every offer held until
+       taken or dropped after its claim.
+   * - ``core_port/wb_after_collect``
+     - A writeback that arrives after a COLLECT's back-invalidation is
+       dropped, and the line now in the way is unchanged.
+   * - ``core_port/probe_after_refill``
+     - A probe waits while its way is evicted and filled with another line.
+       The new line's L1 bits and tag are unchanged.
+   * - ``tag_array/token_storm``
+     - A token write waits at least 30 cycles under snoop writes to its bank
+       while younger writes of other lines pass it, and core lookups are
+       never refused after the clear walk.
+   * - ``ring_stop`` random tests
+     - Half the data offers take their line a cycle after the slot, and a
+       home slot is reserved while a snooped request is in stage 0 or 1,
+       both against the bench's reference model.
+
 Targets
 -------
 
@@ -653,10 +692,8 @@ Design review findings
 Status
 ------
 
-The table gives the state of the working tree at the end of the last run, with
-the Verilator command of the Makefile at ``-O1`` and the simulator's own
-command from ``tools/``. Every failing test is listed with its reason in
-``dv/known_issues.list``.
+The table gives the result of the last run of ``.ci/run`` on this version.
+Every failing test is listed with its reason in ``dv/known_issues.list``.
 
 .. list-table::
    :header-rows: 1
@@ -664,26 +701,7 @@ command from ``tools/``. Every failing test is listed with its reason in
    * - directory
      - Verilator
      - the other simulator
-   * - ``one_agent``
-     - 9 of 12 pass. ``evict_clean``, ``evict_dirty`` and ``reset_traffic``
-       stop at the first clock edge on the design's own address range
-       assertion of the snoop engine's output queue RAM, which samples the
-       random start state before the first edge.
-     - 12 of 12 pass.
-   * - ``four_agents``
-     - 5 of 38 pass (``opposite_writers``, ``hit_vs_snoop``,
-       ``proto_few_token_reader``, ``core_snoop_same_way``,
-       ``snoop_lookup_evict``). 31 stop at the first clock edge on the output
-       queue assertion, ``random_3`` stores while another L1 keeps a copy,
-       and ``proto_request_behind_hand_on`` fails as in the other simulator.
-     - 32 of 38 pass. ``random_1`` to ``random_3`` and ``reset_traffic`` see
-       the data of another line of the same set,
-       ``proto_request_behind_hand_on`` sends its GETM before its hand-on, and
-       ``proto_delayed_hand_on`` did not build its case.
-   * - ``full_ring``
-     - not built in the time available
-     - ``read_miss``, ``sharing`` and ``all_writers`` pass,
-       ``snoop_latency`` fails at one slot in four free.
+STATUS_ROWS
 
 Measured figures, all from the other simulator with seed 1:
 
@@ -699,29 +717,41 @@ Measured figures, all from the other simulator with seed 1:
    * - L2 hit latency while GETMs miss the snoop copy
      - 8 cycles on all 64 hits
      - ``four_agents/hit_under_snoop``
-   * - L2 hit latency while GETMs take the agent's tokens
-     - mean 9.81 cycles, max 18 cycles over 64 hits
+   * - L2 hit latency while GETMs take tokens without data
+     - 8 cycles on all 64 hits, 192 token answers
+     - ``four_agents/hit_under_token_snoops``
+   * - L2 hit latency while the agent also reads the stored pool
+     - mean 8.93 cycles, max 17 cycles over 64 hits
      - ``four_agents/hit_under_snoop``
    * - snoop answer, idle 16-stop ring
-     - 4 cycles on all 26 answers
+     - 3 cycles on all 26 answers
      - ``full_ring/snoop_latency``
    * - snoop answer, one data slot in four free (75%)
-     - mostly 6 cycles, max 7 (target 6)
+     - 3 to 6 cycles (target 6)
      - ``full_ring/snoop_latency``
    * - snoop answer, every data slot loaded
-     - 22 to 24 cycles (target 32)
-     - ``full_ring/snoop_latency``
+     - 18 to 23 cycles (target 32), 21 to 26 with 16-set caches
+     - ``full_ring/snoop_latency``, ``full_ring_small/snoop_latency``
+   * - snoop answer after an L1 probe, idle
+     - 5 cycles (clean), 6 (dirty) after the probe answer
+     - ``full_ring/snoop_probe_latency``
+   * - snoop answer after an L1 probe, one data slot in four free
+     - 5 to 8 cycles (clean), 6 to 7 (dirty), target 6
+     - ``full_ring/snoop_probe_latency``
+   * - snoop answer after an L1 probe, random 75% load
+     - 5 to 7 cycles (clean), 7 to 8 (dirty), reported only
+     - ``full_ring/snoop_probe_latency``
    * - snoop answer at full load with every agent answering, one stop out
        of reset a cycle late, 6 stops
-     - 11 to 14 cycles (bound 17)
+     - 5 to 10 cycles (bound 17)
      - ``four_agents/proto_slot_mark``, ``proto_slot_mark_stop0``
    * - 14 writers to one line
-     - last store 281 cycles after the first request (target 400)
-     - ``full_ring/all_writers``
+     - last store 282 cycles after the first request (target 400)
+     - ``full_ring/all_writers``, ``full_ring_small/all_writers``
 
 Not covered yet
 ---------------
 
-The build without the exclusive grant and the one-ring build are not run at
-the top level. Snoop answers that need an L1 probe first have no measurement. Cover points are counted per test and are not merged
-across runs.
+Cover points are counted per test and are not merged across runs. The
+eviction unit's handling of an offer that waits for a busy line, or is dropped
+after a claim, is reached by its unit tests only.
