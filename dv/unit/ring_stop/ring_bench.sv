@@ -614,6 +614,10 @@ module ring_bench #(
                            || snoop[s].source !== ri.source)) begin
       fail($sformatf("stop %0d snoop fields", s));
     end
+    // Slot bits stay with the slot and never reach the snoop pipeline
+    if (snoop[s].valid && (snoop[s].want !== 1'b0 || snoop[s].mark !== 1'b0)) begin
+      fail($sformatf("stop %0d snoop copy carries slot bits", s));
+    end
     if (own) hit("request back");
     if (snoop[s].valid) hit("request snooped");
 
