@@ -422,9 +422,11 @@ Full ring (``dv/top/full_ring``)
    * - ``snoop_latency``
      - Agent 0 holds lines its L1 has written back, and the other agents read
        them, first on an idle ring, then with every fourth data slot free,
-       then with every data slot loaded.
+       then with every data slot loaded, then with 75% of the data slots
+       loaded at random.
      - Agent 0 answers within 6 cycles on the idle and on the 75% loaded
-       ring, and within 32 cycles at full load.
+       ring, and within 32 cycles at full load and under random load, whose
+       distribution is reported.
    * - ``snoop_probe_latency``
      - 26 reads, each needing a downgrade probe of the holder's L1, on an idle
        ring, with one data slot in four free, and under random 75% load.
@@ -728,6 +730,9 @@ Measured figures, all from the other simulator with seed 1:
      - ``full_ring/snoop_latency``
    * - snoop answer, one data slot in four free (75%)
      - 3 to 6 cycles (target 6)
+     - ``full_ring/snoop_latency``
+   * - snoop answer, random 75% load
+     - 3 to 9 cycles, reported only
      - ``full_ring/snoop_latency``
    * - snoop answer, every data slot loaded
      - 18 to 23 cycles (target 32), 21 to 26 with 16-set caches

@@ -1127,7 +1127,7 @@ module tst_tb_test #(
 
   // A holder whose L1 has no copy answers reads under background load
   task automatic snoop_phase(bit loaded, int unsigned free_every, int unsigned limit,
-                             int unsigned first, string label);
+                             int unsigned first, string label, int unsigned load_percent = 0);
     int unsigned lines = 2 * (agents - 1);
     result_t result;
     for (int unsigned index = 0; index < lines; index++) begin
@@ -1137,6 +1137,7 @@ module tst_tb_test #(
     end
     quiesce();
     filler_free_every = free_every;
+    filler_load_percent = load_percent;
     filler_on = loaded;
     cycles(4 * Stops);
     clear_snoop_latency();
@@ -1145,6 +1146,7 @@ module tst_tb_test #(
     end
     report_snoop_latency(label, limit);
     filler_on = 1'b0;
+    filler_load_percent = 0;
     quiesce();
   endtask
 
@@ -1160,6 +1162,9 @@ module tst_tb_test #(
     snoop_phase(1'b0, 0, 6, 1000, "idle ring");
     snoop_phase(1'b1, 4, 6, 1100, "one slot in four free");
     snoop_phase(1'b1, 0, 2 * Stops, 1200, "full load");
+
+    // Random load of 75% is reported and held only to the full-load bound
+    snoop_phase(1'b1, 0, 2 * Stops, 1300, "random 75% load", 75);
   endtask
 
   // Hits under snoop load

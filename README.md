@@ -86,6 +86,7 @@ requirements'.
 | L2 hit while snoops take this agent's tokens without data | 8 cycles | 8 cycles on all 64 hits | `four_agents/hit_under_token_snoops` |
 | L2 hit while the agent's own loads queue behind each other under snoop load | reported only | mean 8.9, max 17 cycles | `four_agents/hit_under_snoop` |
 | snoop answer injected, ring 75% occupied | 6 cycles | 3 to 6 cycles | `full_ring/snoop_latency` |
+| snoop answer injected, random 75% load | reported, held to 32 cycles | 3 to 9 cycles | `full_ring/snoop_latency` |
 | snoop answer injected, full load | 32 cycles | 18 to 23 cycles (26 with small caches) | `full_ring/snoop_latency`, `full_ring_small/snoop_latency` |
 | snoop answer after an L1 probe, ring 75% occupied | 6 cycles after the probe answer | clean 5 to 8, dirty 6 to 7 cycles (missed) | `full_ring/snoop_probe_latency` |
 | snoop answer at full load, one agent leaving reset late | 17 cycles, the specification's bound 6 + 2N-1 for N = 6 | 5 to 10 cycles | `four_agents/proto_slot_mark`, `proto_slot_mark_stop0` |
