@@ -694,7 +694,8 @@ Design review findings
 Status
 ------
 
-The table gives the result of the last run of ``.ci/run`` on this version.
+The table gives the result of the last run of ``.ci/run`` on this version,
+before ``snoop_latency`` gained its random-load phase.
 Every failing test is listed with its reason in ``dv/known_issues.list``.
 
 .. list-table::
@@ -703,7 +704,27 @@ Every failing test is listed with its reason in ``dv/known_issues.list``.
    * - directory
      - Verilator
      - the other simulator
-STATUS_ROWS
+   * - ``one_agent``
+     - 12 of 12 pass
+     - 12 of 12 pass
+   * - ``four_agents``
+     - 58 of 58 pass
+     - 58 of 58 pass
+   * - ``four_agents_one_ring``
+     - 14 of 14 pass
+     - 14 of 14 pass
+   * - ``four_agents_no_exclusive``
+     - 14 of 14 pass
+     - 14 of 14 pass
+   * - ``full_ring``
+     - not built (``skip_simulators``)
+     - 4 of 5 pass, ``snoop_probe_latency`` misses its target
+   * - ``full_ring_small``
+     - 4 of 4 pass
+     - 4 of 4 pass
+   * - unit testbenches under ``dv/unit/``
+     - 98 of 98 pass
+     - 98 of 98 pass
 
 Measured figures, all from the other simulator with seed 1:
 

@@ -92,7 +92,7 @@ requirements'.
 | snoop answer at full load, one agent leaving reset late | 17 cycles, the specification's bound 6 + 2N-1 for N = 6 | 5 to 10 cycles | `four_agents/proto_slot_mark`, `proto_slot_mark_stop0` |
 | 14 agents store to one line, last store done | 400 cycles | 282 cycles, zero retries | `full_ring/all_writers`, `full_ring_small/all_writers` |
 | protocol models, every property | pass | pass, 171,160 and 324,402 states | `make model` |
-| full-size synthesis at the slow corner, 333 MHz | slack >= 0 | worst slack SYNTH_SLACK ps, total negative slack SYNTH_TNS ns, SYNTH_CELLS cells, SYNTH_REGS registers, 84 macros (32 `fakeram7_256x256`, 52 `fakeregfile_128x64`) (missed) | `make synth` |
+| full-size synthesis at the slow corner, 333 MHz | slack >= 0 | worst slack -1,075 ps, total negative slack -18,306 ns, 370,223 cells, 61,320 registers, 84 macros (32 `fakeram7_256x256`, 52 `fakeregfile_128x64`) (missed) | `make synth` |
 
 ## Known issues
 
@@ -100,11 +100,12 @@ Each line is a failing test, a missed target, a weakness or a part not yet
 built. Failing tests are also in `dv/known_issues.list`, so `make test` runs
 and reports them without failing.
 
-- Full-size synthesis misses 333 MHz (worst slack SYNTH_SLACK ps from
-  `make synth`, after two attempts at closure in this version). The worst
-  paths start at the ring request inputs and run through the stop's
-  own-request compare, snoop stage 0 and the request injection into the MSHR
-  views and the data bank row registers. The register block counts ring
+- Full-size synthesis misses 333 MHz (worst slack -1,075 ps from
+  `make synth`, after two attempts at closure in this version; the take path
+  that set the earlier -1,511 ps is registered now). The worst paths start at
+  the ring request inputs and run through the stop's own-request compare and
+  snoop stage 0 into the data banks' row and write-enable registers and the
+  MSHR views. The register block counts ring
   events straight from the ring inputs through 32-bit adders (about
   -0.8 ns). Place and route (`make pnr`) is not built.
 - A snoop answer that waits for an L1 probe leaves up to 8 cycles (clean) and
@@ -127,4 +128,4 @@ and reports them without failing.
 - A return that finds no return-buffer room adds a revolution to the
   injection bound (a limit of the protocol).
 - Line and branch coverage and formal proofs are not built yet. `.ci/run`
-  takes about CI_MINUTES minutes on 8 cores.
+  took 11 minutes on 8 cores in its last run.
