@@ -694,8 +694,9 @@ Design review findings
 Status
 ------
 
-The table gives the result of the last run of ``.ci/run`` on this version,
-before ``snoop_latency`` gained its random-load phase.
+The table gives the result of the last run of ``.ci/run`` on this version.
+``snoop_latency`` gained its random-load phase after that run and passed it
+in both simulators when run alone.
 Every failing test is listed with its reason in ``dv/known_issues.list``.
 
 .. list-table::
