@@ -1,19 +1,13 @@
 // Small agents at stops 0, 1, 3 and 4, memory stops at 2 and 5, no exclusive grant
 package tst_tb_cfg_pkg;
 
-  localparam tst_pkg::tst_cfg_t Cfg = '{
-      NUM_STOPS: 6,
-      MEM_STOP_ID: {4'd5, 4'd2},
-      RING_COUNT: 2,
-      EXCLUSIVE_GRANT: 1'b0,
-      SETS: 16,
-      WAYS: 8,
-      MSHRS: 16,
-      MERGES: 4,
-      VICTIMS: 8,
-      RETURN_ENTRIES: 2,
-      RSP_QUEUE_DEPTH: 72
-  };
+  function automatic tst_pkg::tst_cfg_t build_cfg();
+    tst_pkg::tst_cfg_t cfg = tst_pkg::TstCfgSmall;
+    cfg.EXCLUSIVE_GRANT = 1'b0;
+    return cfg;
+  endfunction
+
+  localparam tst_pkg::tst_cfg_t Cfg = build_cfg();
 
   localparam logic [15:0] AgentMask = 16'b0000_0000_0001_1011;
 
