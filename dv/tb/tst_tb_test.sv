@@ -870,7 +870,8 @@ module tst_tb_test #(
     end
   endtask
 
-  task automatic filler_start(bit full);
+  // Lines the background load carries, kept out of the checks
+  function automatic void filler_lines();
     for (int ring = 0; ring < 2; ring++) begin
       for (int home = 0; home < 2; home++) begin
         filler_line[ring][home] = env::line_at(ring, home, 4000);
@@ -878,6 +879,10 @@ module tst_tb_test #(
         touched[filler_line[ring][home]] = 1'b1;
       end
     end
+  endfunction
+
+  task automatic filler_start(bit full);
+    filler_lines();
     filler_free_every = full ? 0 : 4;
     filler_on = 1'b1;
     cycles(2 * Stops);
@@ -1152,13 +1157,7 @@ module tst_tb_test #(
 
   task automatic test_snoop_latency();
     need_agents(2);
-    for (int ring = 0; ring < 2; ring++) begin
-      for (int home = 0; home < 2; home++) begin
-        filler_line[ring][home] = env::line_at(ring, home, 4000);
-        poison[filler_line[ring][home]] = 1'b1;
-        touched[filler_line[ring][home]] = 1'b1;
-      end
-    end
+    filler_lines();
     snoop_phase(1'b0, 0, 6, 1000, "idle ring");
     snoop_phase(1'b1, 4, 6, 1100, "one slot in four free");
     snoop_phase(1'b1, 0, 2 * Stops, 1200, "full load");
@@ -2046,13 +2045,7 @@ module tst_tb_test #(
 
   task automatic test_snoop_probe_latency();
     need_agents(2);
-    for (int ring = 0; ring < 2; ring++) begin
-      for (int home = 0; home < 2; home++) begin
-        filler_line[ring][home] = env::line_at(ring, home, 4000);
-        poison[filler_line[ring][home]] = 1'b1;
-        touched[filler_line[ring][home]] = 1'b1;
-      end
-    end
+    filler_lines();
     probe_phase(0, 2100, "idle ring");
     probe_phase(1, 2200, "one slot in four free");
     probe_phase(2, 2300, "random 75% load, reported only");
