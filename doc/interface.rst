@@ -355,28 +355,49 @@ Error kinds:
    * - bit
      - kind
      - raised when
+     - what happens to the cause
    * - 0
      - ``ERR_TOKEN_COUNT``
-     - a token message with count 0 or above 16, a data message above 16, or
-       a data message with neither tokens nor P arrives; the message is
-       removed
+     - a token message with count 0 or above 16, a data message with count
+       above 16, or a data message with count 0 and P clear arrives
+     - the message is removed
    * - 1
      - ``ERR_PRIO_ON_TOKEN_RING``
-     - a token message with P set arrives; the message is removed
+     - a token message with P set and a count of 1 to 16 arrives
+     - the message is removed
    * - 2
      - ``ERR_PRIO_RETURN``
-     - a data message carrying P reaches its fdest untaken; the message is
-       removed
+     - a well-formed data message carrying P arrives at the stop named by its
+       fdest (and fdest is not the line's memory stop) and no requestor here
+       takes it
+     - the message is removed
    * - 3
      - ``ERR_MERGE_OVERFLOW``
-     - an MSHR would hold more than 16 tokens
+     - an outstanding miss takes tokens that would give it more than 16, or a
+       buffered return is absorbed into a line that would then hold more
+       than 16
+     - the miss or line keeps 16 tokens and goes on
    * - 4
      - ``ERR_UNEXPECTED_MESSAGE``
-     - a message arrives for a line in a state that cannot take it
+     - an outstanding miss takes a data message with P while it already
+       holds P, or takes a data message that is dirty without P
+     - the message is taken and its P or dirty bit ignored
    * - 5
      - ``ERR_L1_PROTOCOL``
-     - the L1 breaks a rule of this page (a probe answer with no probe
-       outstanding, a writeback beat sequence out of order)
+     - the L1 breaks a rule of this page: a probe answer while no probe waits
+       for one, a first probe-answer beat with ``dirty`` equal to ``last``, a
+       second dirty beat without ``last``, a first writeback beat with
+       ``last`` set, or a second writeback beat without ``last`` or with
+       another line address
+     - the beat is accepted and dropped, and a broken writeback is discarded
+
+Ring messages are checked at every agent stop they reach once its tag walk is
+done, so the first such stop removes a malformed message and records it.
+Memory stops do not check. The captured address is the message's line
+address, the probed line for a probe answer, or 0 for a probe answer with no
+probe waiting. Note that token conservation no longer holds once any ring
+error has happened, so software should treat the error as fatal for the
+ring. The agent keeps running and later errors are recorded the same way.
 
 ``irq_o`` is high while any ``ERR_STATUS`` bit is set and not masked. When
 several errors arrive in one cycle the capture registers keep the one from the

@@ -383,21 +383,21 @@ Errors
    * - a token message with count 0 or above 16, a data message above 16, or
        a data message with neither tokens nor P
      - ``ERR_TOKEN_COUNT``
-     - removed into the capture register
+     - removed
    * - P on the token subring
      - ``ERR_PRIO_ON_TOKEN_RING``
      - removed
    * - a message with P at its fdest and not taken
      - ``ERR_PRIO_RETURN``
      - removed
-   * - an MSHR merge above 16 tokens
+   * - a miss or an absorbing line that would hold more than 16 tokens
      - ``ERR_MERGE_OVERFLOW``
-     - sticky bit
-   * - a message for a line in a state that cannot take it, or a return with
-       all 16 tokens at a memory stop that holds the line
+     - held at 16
+   * - a second P for a miss that holds P, or dirty data without P
      - ``ERR_UNEXPECTED_MESSAGE``
-     - sticky bit
+     - taken, the extra P or dirty bit ignored
 
+The interface chapter (section Registers) gives the exact conditions.
 Conservation is broken once any of these happens. Removing the message keeps
 the ring running and the error visible.
 
