@@ -1,4 +1,5 @@
 -f rtl/tst_l2c.f
++incdir+dv/tb
 dv/top/one_agent/tst_tb_cfg_pkg.sv
 dv/tb/tst_tb_pkg.sv
 dv/tb/tst_tb_pass_stop.sv
