@@ -13,7 +13,10 @@ PKG := rtl/pkg/tst_pkg.sv
 LIB := $(sort $(wildcard rtl/lib/*.sv))
 TOP_FILE := rtl/top/tst_l2c.sv
 TOP_LIST := rtl/tst_l2c.f
-CONFIGS := default one_ring no_exclusive small
+# Every build of the agent by ring count, exclusive grant and size. Lint and
+# the synthesis checks run on all eight
+CONFIGS := default one_ring no_exclusive one_ring_no_exclusive \
+  small small_one_ring small_no_exclusive small_one_ring_no_exclusive
 UNITS := ring snoop mshr core evict tag data regs
 
 unit_top.ring := tst_ring_stop
@@ -37,6 +40,11 @@ CHECK_ITEMS := $(addprefix cfg_,$(CONFIGS))
 else
 CHECK_ITEMS := $(addprefix unit_,$(UNITS))
 endif
+
+# One top serves every build: small_one_ring is built with the define
+# TST_L2C_BUILD=BuildSmallOneRing from lint/tst_l2c_builds_pkg.sv
+BUILD_FILES := -f $(TOP_LIST) lint/tst_l2c_builds_pkg.sv lint/tst_l2c_build.sv
+build_define = -DTST_L2C_BUILD=Build$(shell echo $(1) | sed -E 's/(^|_)([a-z])/\U\2/g')
 
 # Lint: waivers live in lint/verilator.vlt, each with its reason
 VERILATOR_LINT := verilator --lint-only -Wall --quiet-stats lint/verilator.vlt
@@ -62,9 +70,9 @@ $(BUILD)/lint/cfg_%.result: FORCE
 	@mkdir -p $(@D)
 	@if [ ! -f $(TOP_LIST) ]; then \
 	  echo "$(TOP_LIST) is missing" > $(@D)/cfg_$*.log; $(call record,lint/cfg_$*,fail); exit 0; fi; \
-	if $(VERILATOR_LINT) -f $(TOP_LIST) lint/tst_l2c_cfg_$*.sv --top-module tst_l2c_cfg_$* \
+	if $(VERILATOR_LINT) $(call build_define,$*) $(BUILD_FILES) --top-module tst_l2c_build \
 	     > $(@D)/cfg_$*.log 2>&1 && \
-	   $(SLANG_LINT) -f $(TOP_LIST) lint/tst_l2c_cfg_$*.sv --top tst_l2c_cfg_$* \
+	   $(SLANG_LINT) $(call build_define,$*) $(BUILD_FILES) --top tst_l2c_build \
 	     >> $(@D)/cfg_$*.log 2>&1; \
 	then $(call record,lint/cfg_$*,pass); else $(call record,lint/cfg_$*,fail); fi
 
@@ -81,7 +89,7 @@ $(BUILD)/elab/cfg_%.result: FORCE
 	@mkdir -p $(@D)
 	@if [ ! -f $(TOP_LIST) ]; then \
 	  echo "$(TOP_LIST) is missing" > $(@D)/cfg_$*.log; $(call record,elab/cfg_$*,fail); exit 0; fi; \
-	if $(call elab_command,tst_l2c_cfg_$*,-f $(TOP_LIST) lint/tst_l2c_cfg_$*.sv) > $(@D)/cfg_$*.log 2>&1 \
+	if $(call elab_command,tst_l2c_build,$(call build_define,$*) $(BUILD_FILES)) > $(@D)/cfg_$*.log 2>&1 \
 	   && ! grep -qE '$(ELAB_FINDING_RE)' $(@D)/cfg_$*.log; \
 	then $(call record,elab/cfg_$*,pass); else $(call record,elab/cfg_$*,fail); fi
 

@@ -1,5 +1,6 @@
-// Lint and synthesis-check top for the 16-set build of the random tests
-module tst_l2c_cfg_small (
+// Lint and synthesis-check top; the define TST_L2C_BUILD names one of the
+// builds in tst_l2c_builds_pkg
+module tst_l2c_build (
   input  logic                       clk_i,
   input  logic                       rst_ni,
   input  tst_pkg::stop_id_t          stop_id_i,
@@ -36,7 +37,7 @@ module tst_l2c_cfg_small (
 );
 
   tst_l2c #(
-    .CFG(tst_pkg::TstCfgSmall)
+    .CFG(tst_l2c_builds_pkg::`TST_L2C_BUILD)
   ) u_l2c (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
