@@ -206,10 +206,13 @@ def main():
         sys.exit(1)
 
     # A directory may name simulators its tests skip, one a line, in a file
-    # 'skip_simulators'; each skip is printed, and the README says why it is there
+    # 'skip_simulators', with the reason in a comment; each skip is printed
     def runs_in(sim, directory):
         names = ROOT / directory / "skip_simulators"
-        return not names.exists() or sim.name not in names.read_text().split()
+        if not names.exists():
+            return True
+        skipped = [line.split("#", 1)[0].strip() for line in names.read_text().splitlines()]
+        return sim.name not in skipped
 
     for sim in sims:
         for d in directories:
