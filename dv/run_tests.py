@@ -3,12 +3,14 @@
 
 import argparse
 import concurrent.futures
+import itertools
 import os
 import re
 import shlex
 import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -229,38 +231,67 @@ def main():
         return max(2, args.jobs // len(directories))
 
     compiles.sort(key=lambda item: not item[1].startswith("dv/top/"))
-    built = {}
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        futures = {pool.submit(compile_directory, sim, d, build_root, args.compile_timeout,
-                               compile_jobs(d)): (sim, d) for sim, d in compiles}
-        for future in concurrent.futures.as_completed(futures):
-            sim, d = futures[future]
-            ok, out, seconds = future.result()
-            built[(sim.name, d)] = (ok, out)
-            print(f"{'built' if ok else 'BUILD FAILED'}  {sim.name} {d} ({seconds:.0f} s)"
-                  + ("" if ok else f", see {out / 'compile.log'}"), flush=True)
+
+    # A directory's tests start as soon as it is built, in the order they were
+    # queued. While builds run, the tests take only the cores that the builds
+    # leave free (a build counts its jobs), so that they fill the gaps without
+    # slowing the longest build.
+    cores = threading.Condition()
+    busy = {"build": 0, "test": 0, "turn": 0}
+    queued = itertools.count()
+
+    def build(sim, directory):
+        jobs = compile_jobs(directory)
+        with cores:
+            busy["build"] += jobs
+        try:
+            return compile_directory(sim, directory, build_root, args.compile_timeout, jobs)
+        finally:
+            with cores:
+                busy["build"] -= jobs
+                cores.notify_all()
+
+    def test_when_free(place, sim, test, out):
+        with cores:
+            cores.wait_for(lambda: busy["turn"] == place
+                           and busy["test"] < args.jobs - busy["build"])
+            busy["turn"] += 1
+            busy["test"] += 1
+            cores.notify_all()
+        try:
+            return run_test(sim, test, out, args.timeout)
+        finally:
+            with cores:
+                busy["test"] -= 1
+                cores.notify_all()
 
     results = []
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        futures = {}
-        for sim in sims:
-            for d, tests in directories.items():
-                if (sim.name, d) not in built:
-                    continue
-                ok, out = built[(sim.name, d)]
-                for test in tests:
-                    if ok:
-                        futures[pool.submit(run_test, sim, test, out, args.timeout)] = (sim, test)
-                    else:
-                        results.append((sim.name, test.key, False))
-                        print(f"FAIL  {sim.name} {test.key}: not built", flush=True)
-        for future in concurrent.futures.as_completed(futures):
-            sim, test = futures[future]
-            passed, reason, seconds = future.result()
-            results.append((sim.name, test.key, passed))
-            tag = "PASS" if passed else ("KNOWN" if test.key in known else "FAIL")
-            detail = "" if passed else f": {reason}"
-            print(f"{tag}  {sim.name} {test.key} ({seconds:.1f} s){detail}", flush=True)
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as build_pool, \
+            concurrent.futures.ThreadPoolExecutor(args.jobs) as test_pool:
+        pending = {build_pool.submit(build, sim, d): ("build", sim, d) for sim, d in compiles}
+        while pending:
+            done, _ = concurrent.futures.wait(pending,
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                kind, sim, item = pending.pop(future)
+                if kind == "build":
+                    ok, out, seconds = future.result()
+                    status = "built" if ok else "BUILD FAILED"
+                    where = "" if ok else f", see {out / 'compile.log'}"
+                    print(f"{status}  {sim.name} {item} ({seconds:.0f} s){where}", flush=True)
+                    for test in directories[item]:
+                        if ok:
+                            waiting = test_pool.submit(test_when_free, next(queued), sim, test, out)
+                            pending[waiting] = ("test", sim, test)
+                        else:
+                            results.append((sim.name, test.key, False))
+                            print(f"FAIL  {sim.name} {test.key}: not built", flush=True)
+                else:
+                    passed, reason, seconds = future.result()
+                    results.append((sim.name, item.key, passed))
+                    tag = "PASS" if passed else ("KNOWN" if item.key in known else "FAIL")
+                    detail = "" if passed else f": {reason}"
+                    print(f"{tag}  {sim.name} {item.key} ({seconds:.1f} s){detail}", flush=True)
 
     results.sort()
     build_root.mkdir(parents=True, exist_ok=True)
