@@ -1,0 +1,14 @@
+// Full-size agents at stops 0, 4, 8 and 12, memory stops 7 and 15, one ring
+package tst_tb_cfg_pkg;
+
+  function automatic tst_pkg::tst_cfg_t build_cfg();
+    tst_pkg::tst_cfg_t cfg = tst_pkg::TstCfgDefault;
+    cfg.RING_COUNT = 1;
+    return cfg;
+  endfunction
+
+  localparam tst_pkg::tst_cfg_t Cfg = build_cfg();
+
+  localparam logic [15:0] AgentMask = 16'b0001_0001_0001_0001;
+
+endpackage
