@@ -358,8 +358,8 @@ Error kinds:
      - what happens to the cause
    * - 0
      - ``ERR_TOKEN_COUNT``
-     - a token message with count 0 or above 16, a data message with count
-       above 16, or a data message with count 0 and P clear arrives
+     - a token or data message with count 0 or above 16 arrives (the count
+       includes P, so a message with P carries at least 1)
      - the message is removed
    * - 1
      - ``ERR_PRIO_ON_TOKEN_RING``
@@ -389,13 +389,15 @@ Error kinds:
        second dirty beat without ``last``, a first writeback beat with
        ``last`` set, or a second writeback beat without ``last`` or with
        another line address
-     - the beat is accepted and dropped, and a broken writeback is discarded
+     - the beat is accepted. A broken writeback is discarded. A broken probe
+       answer counts as complete, the probed line's data is undefined from
+       then on, and the beats that follow are taken as the next answer
 
 Ring messages are checked at every agent stop they reach once its tag walk is
 done, so the first such stop removes a malformed message and records it.
 Memory stops do not check. The captured address is the message's line
-address, the probed line for a probe answer, or 0 for a probe answer with no
-probe waiting. Note that token conservation no longer holds once any ring
+address, the probed line for a probe answer, 0 for a probe answer with no
+probe waiting, or the address of the writeback beat that broke the rule. Note that token conservation no longer holds once any ring
 error has happened, so software should treat the error as fatal for the
 ring. The agent keeps running and later errors are recorded the same way.
 

@@ -66,9 +66,9 @@ Messages
      - line, count 1 to 16, store-pending, fdest, dest
      - P is never on this subring
    * - data
-     - line, 512-bit data, count 0 to 16, P, dirty, store-pending, fdest,
+     - line, 512-bit data, count 1 to 16, P, dirty, store-pending, fdest,
        dest
-     - every message carries P or at least one token
+     - P counts as one of the tokens
 
 A response names the requestor it answers in dest, the furthest requestor
 the sender knows in fdest, and sets store-pending when a requestor up to
@@ -380,8 +380,7 @@ Errors
    * - detected
      - error kind
      - action
-   * - a token message with count 0 or above 16, a data message above 16, or
-       a data message with neither tokens nor P
+   * - a message with count 0 or above 16
      - ``ERR_TOKEN_COUNT``
      - removed
    * - P on the token subring
