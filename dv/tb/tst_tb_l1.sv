@@ -447,7 +447,9 @@ module tst_tb_l1 #(
         end
       end
 
-      // Probes: never while a response for the line is open
+      // Probes: never while a response for the line is open. A response
+      // whose first beat shows in this cycle and is not taken counts as open.
+      if (opened && !table_q[core_rsp_i.id].done) rsp_open[table_q[core_rsp_i.id].addr] = 1'b1;
       if (probe_valid_i && !probe_announced) begin
         probe_announced = 1'b1;
         probes_seen++;
@@ -466,8 +468,7 @@ module tst_tb_l1 #(
         probe_q.push_back(probe);
         probe_announced = 1'b0;
       end
-      if (opened && !table_q[core_rsp_i.id].done) rsp_open[table_q[core_rsp_i.id].addr] = 1'b1;
-      core_rsp_ready_o <= fixed_timing || !env::chance(knob_rsp_stall);
+      core_rsp_ready_o <= (fixed_timing || !env::chance(knob_rsp_stall)) && !rsp_hold[stop];
       probe_ready_o <= fixed_timing || !env::chance(knob_probe_stall);
 
       // Granted stores, performed before any probe of their line is answered

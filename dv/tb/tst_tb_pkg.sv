@@ -195,6 +195,9 @@ package tst_tb_pkg;
   bit fixed_timing;
   bit trace_l1;
 
+  // L1s that keep core_rsp_ready low, whatever the other knobs say
+  bit [MaxStops-1:0] rsp_hold;
+
   // Commands the L1 model runs at once for one line; above one, its requests
   // for the line can merge into one MSHR
   int unsigned line_jobs = 1;
