@@ -73,6 +73,24 @@ module tst_tb_ring_monitor #(
         (out_msg.tokens == in_msg.tokens || out_msg.tokens + 1 == in_msg.tokens);
   endfunction
 
+  // A message at its fdest that went on as a return, perhaps one token lighter. The stop
+  // rewrites both dest and fdest, so tok_derived and data_derived do not match it.
+  function automatic bit tok_returned(int unsigned stop, ring_tok_t in_msg, ring_tok_t out_msg);
+    int unsigned home = home_stop(in_msg.addr);
+    return in_msg.valid && out_msg.valid && in_msg.addr == out_msg.addr &&
+        32'(in_msg.fdest) == stop && 32'(in_msg.dest) != home && 32'(out_msg.dest) == home &&
+        32'(out_msg.fdest) == home &&
+        (out_msg.tokens == in_msg.tokens || out_msg.tokens + 1 == in_msg.tokens);
+  endfunction
+
+  function automatic bit data_returned(int unsigned stop, ring_data_t in_msg, ring_data_t out_msg);
+    int unsigned home = home_stop(in_msg.addr);
+    return in_msg.valid && out_msg.valid && in_msg.addr == out_msg.addr &&
+        32'(in_msg.fdest) == stop && 32'(in_msg.dest) != home && 32'(out_msg.dest) == home &&
+        32'(out_msg.fdest) == home && in_msg.prio == out_msg.prio && in_msg.data == out_msg.data &&
+        (out_msg.tokens == in_msg.tokens || out_msg.tokens + 1 == in_msg.tokens);
+  endfunction
+
   function automatic void check_req(int unsigned stop, int unsigned ring, ring_req_t msg);
     if (poison.exists(msg.addr)) return;
     if (!(msg.kind inside {REQ_GETS, REQ_GETM, REQ_COLLECT})) begin
@@ -299,6 +317,8 @@ module tst_tb_ring_monitor #(
     ring_tok_t tok_out = tok_link_i[stop][ring];
     ring_data_t data_out = data_link_i[stop][ring];
     bit req_forwarded = same_req(req_in, req_out);
+    bit tok_back = tok_returned(stop, tok_in, tok_out);
+    bit data_back = data_returned(stop, data_in, data_out);
 
     if (stop_kind(stop) == STOP_PASS) begin
       if (req_in.valid != req_out.valid || req_in.valid && !req_forwarded || !same_tok(
@@ -345,11 +365,24 @@ module tst_tb_ring_monitor #(
     // New or changed token and data messages
     if (tok_out.valid && !same_tok(tok_in, tok_out)) begin
       check_tok(stop, ring, tok_out);
-      if (tok_derived(tok_in, tok_out) && tok_out.tokens != tok_in.tokens)
+      if ((tok_derived(tok_in, tok_out) || tok_back) && tok_out.tokens != tok_in.tokens)
         env::count_cover("copy take");
-      if (tok_derived(tok_in, tok_out) && tok_out.dest != tok_in.dest)
+      if (tok_back) begin
         env::count_cover("return formed");
-      if (!tok_derived(tok_in, tok_out)) begin
+        if (tok_out.prio || tok_out.store_pending) begin
+          env::fail($sformatf(
+                    "stop %0d ring %0d: token return for line %h formed with P %0d store-pending %0d",
+                    stop,
+                    ring,
+                    tok_out.addr,
+                    tok_out.prio,
+                    tok_out.store_pending
+                    ));
+        end
+        env::log_event(stop, ring, EV_TOK, tok_out.addr, REQ_GETS, int'(tok_out.tokens),
+                       tok_out.prio, 1'b0, tok_out.store_pending, 32'(tok_out.dest),
+                       32'(tok_out.fdest));
+      end else if (!tok_derived(tok_in, tok_out)) begin
         cover_send(stop, 1'b0, tok_out.addr, int'(tok_out.tokens), tok_out.prio,
                    tok_out.store_pending, tok_out.dest, tok_out.fdest);
         env::log_event(stop, ring, EV_TOK, tok_out.addr, REQ_GETS, int'(tok_out.tokens),
@@ -360,12 +393,25 @@ module tst_tb_ring_monitor #(
     end
     if (data_out.valid && !same_data(data_in, data_out)) begin
       check_data(stop, ring, data_out);
-      if (data_derived(data_in, data_out) && data_out.tokens != data_in.tokens) begin
+      if ((data_derived(data_in, data_out) || data_back) && data_out.tokens != data_in.tokens) begin
         env::count_cover("copy take");
       end
-      if (data_derived(data_in, data_out) && data_out.dest != data_in.dest)
+      if (data_back) begin
         env::count_cover("return formed");
-      if (!data_derived(data_in, data_out)) begin
+        if (data_out.prio || data_out.store_pending) begin
+          env::fail($sformatf(
+                    "stop %0d ring %0d: data return for line %h formed with P %0d store-pending %0d",
+                    stop,
+                    ring,
+                    data_out.addr,
+                    data_out.prio,
+                    data_out.store_pending
+                    ));
+        end
+        env::log_event(stop, ring, EV_DATA, data_out.addr, REQ_GETS, int'(data_out.tokens),
+                       data_out.prio, data_out.dirty, data_out.store_pending, 32'(data_out.dest),
+                       32'(data_out.fdest));
+      end else if (!data_derived(data_in, data_out)) begin
         cover_send(stop, 1'b1, data_out.addr, int'(data_out.tokens), data_out.prio,
                    data_out.store_pending, data_out.dest, data_out.fdest);
         env::log_event(stop, ring, EV_DATA, data_out.addr, REQ_GETS, int'(data_out.tokens),
