@@ -2183,12 +2183,53 @@ module tst_tb_test #(
   // ---------------------------------------------------------------------------
   int unsigned pool_sets;
   int unsigned pool_ways;
+  int unsigned load_percent = 50;
+  int unsigned store_percent = 35;
+  int unsigned hot_percent = 0;
+  int unsigned hot_lines = 2;
 
-  function automatic line_addr_t random_line();
-    int unsigned set = env::urange(pool_sets);
-    int unsigned way = env::urange(pool_ways);
+  function automatic line_addr_t pool_line(int unsigned set, int unsigned way);
     longint unsigned sets = 64'(CFG.SETS);
     return line_addr_t'(64'(set) * 5 % sets + 64'(way) * sets + 64 * sets);
+  endfunction
+
+  function automatic line_addr_t random_line();
+    int unsigned set;
+    int unsigned way;
+    if (hot_percent != 0 && env::chance(hot_percent)) return pool_line(0, env::urange(hot_lines));
+    set = env::urange(pool_sets);
+    way = env::urange(pool_ways);
+    return pool_line(set, way);
+  endfunction
+
+  function automatic op_e random_op();
+    int unsigned pick = env::urange(100);
+    if (pick < load_percent) return OP_LOAD;
+    return pick < load_percent + store_percent ? OP_STORE : OP_EVICT;
+  endfunction
+
+  // Pool, mix and hot-line settings from the command line for soak runs. Left out, the
+  // random tests draw exactly what they always did, so the listed seeds are unchanged.
+  function automatic void random_overrides();
+    bit given = 1'b0;
+    given |= $value$plusargs("pool_sets=%d", pool_sets);
+    given |= $value$plusargs("pool_ways=%d", pool_ways);
+    given |= $value$plusargs("load_percent=%d", load_percent);
+    given |= $value$plusargs("store_percent=%d", store_percent);
+    given |= $value$plusargs("hot_percent=%d", hot_percent);
+    given |= $value$plusargs("hot_lines=%d", hot_lines);
+    if (pool_sets == 0 || pool_ways == 0 || hot_lines == 0 || load_percent + store_percent > 100)
+    begin
+      env::fail("random traffic: empty pool or a mix above 100%");
+      pool_sets = 1;
+      pool_ways = 1;
+      hot_lines = 1;
+    end
+    if (given) begin
+      $display(
+          "random traffic: %0d sets x %0d ways, %0d%% loads, %0d%% stores, %0d%% on %0d hot lines",
+          pool_sets, pool_ways, load_percent, store_percent, hot_percent, hot_lines);
+    end
   endfunction
 
   bit traffic_stop;
@@ -2198,8 +2239,7 @@ module tst_tb_test #(
     while (issued < operations && !traffic_stop) begin
       int unsigned agent = env::urange(agents);
       if (cmd_q[agent].size() < depth) begin
-        int unsigned pick = env::urange(100);
-        op_e op = pick < 50 ? OP_LOAD : pick < 85 ? OP_STORE : OP_EVICT;
+        op_e op = random_op();
         void'(env::issue(agent, op, random_line()));
         issued++;
       end
@@ -2208,10 +2248,13 @@ module tst_tb_test #(
   endtask
 
   task automatic test_random(int unsigned operations, int unsigned backpressure);
+    int unsigned percent = backpressure;
+    void'($value$plusargs("backpressure=%d", percent));
     fixed_timing = 1'b0;
-    env::set_backpressure(backpressure);
+    env::set_backpressure(percent);
     pool_sets = agents > 1 ? 3 : 2;
     pool_ways = CFG.WAYS + 4;
+    random_overrides();
     random_traffic(operations, 6);
     quiesce();
     $display("random: %0d loads checked, %0d stores, %0d L1 hits, %0d L2 requests, %0d probes",
@@ -2500,8 +2543,7 @@ module tst_tb_test #(
             issued++;
           end
         end else begin
-          int unsigned pick = env::urange(100);
-          op_e op = pick < 50 ? OP_LOAD : pick < 85 ? OP_STORE : OP_EVICT;
+          op_e op = random_op();
           void'(env::issue(agent, op, random_line()));
           issued++;
         end
@@ -2524,6 +2566,7 @@ module tst_tb_test #(
     line_jobs = bursts ? CFG.MERGES + 1 : 1;
     pool_sets = 3;
     pool_ways = CFG.WAYS + 4;
+    random_overrides();
     $display(
       "%s: gaps request %0d%% writeback %0d%% probe answer %0d%%, stalls response %0d%% probe %0d%%, probe delay %0d%% up to %0d cycles",
       test_name, knob_req_gap, knob_wb_gap, knob_probe_rsp_gap, knob_rsp_stall, knob_probe_stall,
