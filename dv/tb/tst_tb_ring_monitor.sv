@@ -398,6 +398,7 @@ module tst_tb_ring_monitor #(
       end
       if (data_back) begin
         env::count_cover("return formed");
+        env::count_cover("return formed from a data message");
         if (data_out.prio || data_out.store_pending) begin
           env::fail($sformatf(
                     "stop %0d ring %0d: data return for line %h formed with P %0d store-pending %0d",
