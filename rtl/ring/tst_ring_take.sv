@@ -46,6 +46,7 @@ module tst_ring_take #(
   tst_pkg::mshr_idx_t               sel_idx;
   tst_pkg::stop_id_t                home;
   logic                             is_return;
+  logic                             at_stop;
   logic                             at_fdest;
   logic                             to_self;
   logic                             whole;
@@ -56,7 +57,7 @@ module tst_ring_take #(
 
   // Malformed messages
   if (DATA) begin : g_data_check
-    assign count_bad = msg_i.tokens > AllTokens;
+    assign count_bad = (msg_i.tokens > AllTokens) || ((msg_i.tokens == '0) && !msg_i.prio);
     assign prio_bad  = 1'b0;
   end else begin : g_token_check
     assign count_bad = (msg_i.tokens == '0) || (msg_i.tokens > AllTokens);
@@ -123,7 +124,8 @@ module tst_ring_take #(
   // Route of the message
   assign home = tst_pkg::line_home(CFG, msg_i.addr);
   assign is_return = msg_i.dest == home;
-  assign at_fdest = (msg_i.fdest == stop_id_i) && !is_return;
+  assign at_stop = msg_i.fdest == stop_id_i;
+  assign at_fdest = at_stop && !is_return;
   assign to_self = (msg_i.dest == stop_id_i) && (msg_i.fdest == stop_id_i);
 
   // Decision, first rule wins
@@ -132,7 +134,9 @@ module tst_ring_take #(
   assign whole = !malformed && hit_any
                  && (sel_take_all
                      || (DATA && sel_take_prio && (msg_i.prio || (sel_gets && to_self))));
-  assign prio_return = live && !malformed && !whole && at_fdest && msg_i.prio;
+  // A P message that names this stop as fdest is an error even when its dest
+  // names the home memory stop, since no agent sends such a message
+  assign prio_return = live && !malformed && !whole && at_stop && msg_i.prio;
 
   // A reader never copies from a return; the protocol model rules it out
   assign copy = DATA && !malformed && !whole && !prio_return && hit_any && sel_take_copy

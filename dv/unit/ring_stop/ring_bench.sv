@@ -390,7 +390,7 @@ module ring_bench #(
       v.error_kind = ERR_PRIO_ON_TOKEN_RING;
       return v;
     end
-    if (is_data && m.tokens > 16) begin
+    if (is_data && (m.tokens > 16 || (m.tokens == 0 && !m.prio))) begin
       v.kind = GO_ERROR;
       v.error_kind = ERR_TOKEN_COUNT;
       return v;
@@ -423,7 +423,8 @@ module ring_bench #(
       v.idx  = match;
       return v;
     end
-    if (at_fdest && m.prio) begin
+    // With P, a message at its fdest is an error whatever its dest names
+    if (int'(m.fdest) == s && m.prio) begin
       v.kind = GO_ERROR;
       v.error_kind = ERR_PRIO_RETURN;
       return v;
@@ -1170,7 +1171,12 @@ module ring_bench #(
       m.dest = stop_id_t'(s);
       m.fdest = stop_id_t'(s);
     end else if (chance(p_bad)) begin
-      m.tokens = token_count_t'(17 + rand_below(15));
+      if (chance(50)) begin
+        m.tokens = token_count_t'(17 + rand_below(15));
+      end else begin
+        m.tokens = '0;
+        m.prio   = 1'b0;
+      end
     end
     return m;
   endfunction
@@ -1844,6 +1850,46 @@ module ring_bench #(
     begin
       fail("malformed data message not reported");
     end
+    settle();
+
+    // A data message with neither tokens nor P is malformed, one with P alone is not
+    for (int with_prio = 0; with_prio < 2; with_prio++) begin
+      d_data[mem] = on_line_data(line_b);
+      d_data[mem].tokens = '0;
+      d_data[mem].prio = with_prio[0];
+      // The one with P is removed as a P-return error at the agent after
+      d_data[mem].dest = stop_id_t'(first_agent_after(first));
+      d_data[mem].fdest = stop_id_t'(first_agent_after(first));
+      send(mem, SubData, sent);
+      wait_until(sent + hops(mem, first));
+      if (with_prio == 0) begin
+        if (!(err[first].valid && err[first].kind == ERR_TOKEN_COUNT && err[first].addr == line_b))
+        begin
+          fail("data message without tokens or P not reported");
+        end
+        at_negedge();
+        if (link_data[first].valid) fail("data message without tokens or P not removed");
+      end else begin
+        if (err[first].valid) fail("data message with P and no tokens reported");
+        at_negedge();
+        if (!link_data[first].valid) fail("data message with P and no tokens removed");
+      end
+      settle();
+    end
+
+    // P at its fdest is an error even when its dest names the home memory stop
+    d_data[a] = on_line_data(line_b);
+    d_data[a].tokens = 5'd4;
+    d_data[a].prio = 1'b1;
+    d_data[a].dest = line_home(CFG, line_b);
+    d_data[a].fdest = stop_id_t'(b);
+    send(a, SubData, sent);
+    wait_until(sent + hops(a, b));
+    if (!(err[b].valid && err[b].kind == ERR_PRIO_RETURN && err[b].addr == line_b)) begin
+      fail("P at its fdest with a home dest not reported");
+    end
+    at_negedge();
+    if (link_data[b].valid) fail("P at its fdest with a home dest not removed");
     settle();
 
     // Both subrings malformed in one cycle: both removed, the token one reported
