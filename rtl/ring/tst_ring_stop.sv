@@ -357,18 +357,45 @@ module tst_ring_stop #(
   // ---------------------------------------------------------------------------
   // Errors and events
   // ---------------------------------------------------------------------------
-  // Malformed messages on both subrings in one cycle are both removed; the
-  // token one is reported, since error_o carries one event a cycle.
+  // Errors on both subrings in one cycle are both removed. The error output
+  // carries one event a cycle, so the token one goes first and the data one is
+  // owed to the next cycle without a new error.
+  tst_pkg::error_event_t tok_event;
+  tst_pkg::error_event_t data_event;
+  tst_pkg::error_event_t owed_d;
+  tst_pkg::error_event_t owed_q;
+
   always_comb begin
-    error_o = '0;
+    tok_event        = '0;
+    tok_event.valid  = tok_error;
+    tok_event.kind   = tok_error_kind;
+    tok_event.addr   = ring_tok_i.addr;
+    data_event       = '0;
+    data_event.valid = data_error;
+    data_event.kind  = data_error_kind;
+    data_event.addr  = ring_data_i.addr;
+
+    owed_d = owed_q;
     if (tok_error) begin
-      error_o.valid = 1'b1;
-      error_o.kind  = tok_error_kind;
-      error_o.addr  = ring_tok_i.addr;
+      error_o = tok_event;
+      if (data_error) begin
+        owed_d = data_event;
+      end
     end else if (data_error) begin
-      error_o.valid = 1'b1;
-      error_o.kind  = data_error_kind;
-      error_o.addr  = ring_data_i.addr;
+      error_o = data_event;
+    end else begin
+      error_o = act ? owed_q : '0;
+    end
+    if (!act || (error_o.valid && error_o.kind == owed_q.kind && !(tok_error && data_error))) begin
+      owed_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+    end else begin
+      owed_q <= owed_d;
     end
   end
 

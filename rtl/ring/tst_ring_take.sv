@@ -55,13 +55,13 @@ module tst_ring_take #(
 
   assign live = enable_i && msg_i.valid;
 
-  // Malformed messages
+  // Malformed messages. The count includes P, so no message carries 0.
+  assign count_bad = (msg_i.tokens == '0) || (msg_i.tokens > AllTokens);
+
   if (DATA) begin : g_data_check
-    assign count_bad = (msg_i.tokens > AllTokens) || ((msg_i.tokens == '0) && !msg_i.prio);
-    assign prio_bad  = 1'b0;
+    assign prio_bad = 1'b0;
   end else begin : g_token_check
-    assign count_bad = (msg_i.tokens == '0) || (msg_i.tokens > AllTokens);
-    assign prio_bad  = msg_i.prio;
+    assign prio_bad = msg_i.prio;
   end
 
   assign malformed = live && (count_bad || prio_bad);

@@ -326,6 +326,7 @@ module ring_bench #(
   bit         m_aligned     [N] [3];
   int         m_placed      [N] [3];
   bit         m_snoop_q     [N];
+  error_event_t m_owed      [N];
   int         req_sent_cycle[N] [$];
   line_addr_t req_sent_addr [N] [$];
 
@@ -390,7 +391,7 @@ module ring_bench #(
       v.error_kind = ERR_PRIO_ON_TOKEN_RING;
       return v;
     end
-    if (is_data && (m.tokens > 16 || (m.tokens == 0 && !m.prio))) begin
+    if (is_data && (m.tokens == 0 || m.tokens > 16)) begin
       v.kind = GO_ERROR;
       v.error_kind = ERR_TOKEN_COUNT;
       return v;
@@ -668,25 +669,29 @@ module ring_bench #(
       fail($sformatf("stop %0d ret fields %p, expected %p", s, ret[s], exp_ret));
     end
 
-    expect_bit(s, "error valid", err[s].valid, vt.kind == GO_ERROR || vd.kind == GO_ERROR);
-    if (vt.kind == GO_ERROR) begin
-      if (err[s].kind !== vt.error_kind || err[s].addr !== ti.addr) begin
-        fail($sformatf(
-             "stop %0d error %s, expected %s from the token subring",
-             s,
-             err[s].kind.name(),
-             vt.error_kind.name()
-             ));
+    // Both subrings in error: the token one now, the data one owed to the next
+    // cycle without a new error
+    begin
+      error_event_t exp_err;
+      exp_err = '0;
+      if (vt.kind == GO_ERROR) begin
+        exp_err = '{valid: 1'b1, kind: vt.error_kind, addr: ti.addr};
+      end else if (vd.kind == GO_ERROR) begin
+        exp_err = '{valid: 1'b1, kind: vd.error_kind, addr: di.addr};
+      end else if (act) begin
+        exp_err = m_owed[s];
       end
-    end else if (vd.kind == GO_ERROR) begin
-      if (err[s].kind !== vd.error_kind || err[s].addr !== di.addr) begin
-        fail($sformatf(
-             "stop %0d error %s, expected %s from the data subring",
-             s,
-             err[s].kind.name(),
-             vd.error_kind.name()
-             ));
+      if (vt.kind == GO_ERROR && vd.kind == GO_ERROR) begin
+        m_owed[s] = '{valid: 1'b1, kind: vd.error_kind, addr: di.addr};
+      end else if (!act || (exp_err.valid && exp_err.kind == m_owed[s].kind)) begin
+        m_owed[s] = '0;
       end
+      expect_bit(s, "error valid", err[s].valid, exp_err.valid);
+      if (exp_err.valid && (err[s].kind !== exp_err.kind || err[s].addr !== exp_err.addr)) begin
+        fail($sformatf("stop %0d error %s at %h, expected %s at %h", s, err[s].kind.name(),
+                       err[s].addr, exp_err.kind.name(), exp_err.addr));
+      end
+      if (exp_err.valid && vt.kind != GO_ERROR && vd.kind != GO_ERROR) hit("owed error reported");
     end
     expect_bit(s, "events.ret", ev[s].ret, data_ret || tok_ret || vt.made_return || vd.made_return);
     if (ev[s].hit || ev[s].miss || ev[s].snoop_response || ev[s].forward || ev[s].eviction
@@ -873,6 +878,7 @@ module ring_bench #(
       hs[s][k] = 0;
     end
     m_snoop_q[s] = 0;
+    m_owed[s] = '0;
     exp_set[s] = 0;
     exp_take_tok[s] = '0;
     exp_take_data[s] = '0;
@@ -1175,7 +1181,6 @@ module ring_bench #(
         m.tokens = token_count_t'(17 + rand_below(15));
       end else begin
         m.tokens = '0;
-        m.prio   = 1'b0;
       end
     end
     return m;
@@ -1852,28 +1857,22 @@ module ring_bench #(
     end
     settle();
 
-    // A data message with neither tokens nor P is malformed, one with P alone is not
+    // A data message with count 0 is malformed with or without P, because the
+    // count includes P
     for (int with_prio = 0; with_prio < 2; with_prio++) begin
       d_data[mem] = on_line_data(line_b);
       d_data[mem].tokens = '0;
       d_data[mem].prio = with_prio[0];
-      // The one with P is removed as a P-return error at the agent after
       d_data[mem].dest = stop_id_t'(first_agent_after(first));
       d_data[mem].fdest = stop_id_t'(first_agent_after(first));
       send(mem, SubData, sent);
       wait_until(sent + hops(mem, first));
-      if (with_prio == 0) begin
-        if (!(err[first].valid && err[first].kind == ERR_TOKEN_COUNT && err[first].addr == line_b))
-        begin
-          fail("data message without tokens or P not reported");
-        end
-        at_negedge();
-        if (link_data[first].valid) fail("data message without tokens or P not removed");
-      end else begin
-        if (err[first].valid) fail("data message with P and no tokens reported");
-        at_negedge();
-        if (!link_data[first].valid) fail("data message with P and no tokens removed");
+      if (!(err[first].valid && err[first].kind == ERR_TOKEN_COUNT && err[first].addr == line_b))
+      begin
+        fail($sformatf("data message with count 0 and P %0d not reported", with_prio));
       end
+      at_negedge();
+      if (link_data[first].valid) fail("data message with count 0 not removed");
       settle();
     end
 
@@ -1893,6 +1892,7 @@ module ring_bench #(
     settle();
 
     // Both subrings malformed in one cycle: both removed, the token one reported
+    // first and the data one in the next cycle
     d_tok[mem] = on_line_tok(line_a);
     d_tok[mem].prio = 1'b1;
     d_data[mem] = on_line_data(line_b);
@@ -1907,6 +1907,9 @@ module ring_bench #(
       fail("double error not reported as the token one");
     end
     at_negedge();
+    if (!(err[first].valid && err[first].kind == ERR_TOKEN_COUNT && err[first].addr == line_b)) begin
+      fail("data error of a double error not reported in the next cycle");
+    end
     if (link_tok[first].valid || link_data[first].valid) fail("double error not removed");
     settle();
 
@@ -2123,6 +2126,7 @@ module ring_bench #(
               "token error ERR_PRIO_ON_TOKEN_RING",
               "data error ERR_TOKEN_COUNT",
               "two errors",
+              "owed error reported",
               "request held by busy line",
               "request held with a free slot",
               "offer before alignment",
