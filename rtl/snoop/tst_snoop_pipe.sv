@@ -289,6 +289,7 @@ module tst_snoop_pipe #(
   logic                       from_returns;
   logic                       give_prio;
   logic         [TokenBits:0] give_tokens;
+  logic         [TokenBits:0] gathered;
   logic                       copy;
   logic                       send;
   logic                       absorb;
@@ -299,6 +300,8 @@ module tst_snoop_pipe #(
   logic         [TokenBits:0] absorb_sum;
   logic                       probe;
   probe_kind_e                probe_kind;
+  logic                       gather_over;
+  logic                       absorb_over;
   logic                       overflow;
 
   assign is_req        = s1_valid && !s1_lookup;
@@ -326,20 +329,24 @@ module tst_snoop_pipe #(
     end
   end
 
+  // Holders and returns that gather more than 16 tokens can only follow a
+  // wrong message from the ring. The answer carries 16 and the error is raised.
   always_comb begin
-    give_prio   = 1'b0;
-    give_tokens = '0;
+    give_prio = 1'b0;
+    gathered  = '0;
     if (from_victim) begin
-      give_prio   = vst.prio;
-      give_tokens = (TokenBits + 1)'(vst.tokens);
+      give_prio = vst.prio;
+      gathered  = (TokenBits + 1)'(vst.tokens);
     end else if (from_tag) begin
-      give_prio   = st.prio && !copy;
-      give_tokens = copy ? (TokenBits + 1)'(1) : (TokenBits + 1)'(st.tokens);
+      give_prio = st.prio && !copy;
+      gathered  = copy ? (TokenBits + 1)'(1) : (TokenBits + 1)'(st.tokens);
     end
     if (from_returns) begin
-      give_tokens = give_tokens + ret_sum;
+      gathered = gathered + ret_sum;
     end
-    send = give_tokens != '0;
+    gather_over = gathered > FullTokens;
+    give_tokens = gather_over ? FullTokens : gathered;
+    send        = give_tokens != '0;
   end
 
   // Return lookup: a holder that is not leaving absorbs, anything else goes home
@@ -362,7 +369,7 @@ module tst_snoop_pipe #(
       end
     end else if (absorb) begin
       tag_change = 1'b1;
-      new_tokens = token_count_t'(absorb_sum);
+      new_tokens = absorb_over ? token_count_t'(FullTokens) : token_count_t'(absorb_sum);
     end
   end
 
@@ -379,7 +386,8 @@ module tst_snoop_pipe #(
     end
   end
 
-  assign overflow = (send && (give_tokens > FullTokens)) || (absorb && (absorb_sum > FullTokens));
+  assign absorb_over = absorb && (absorb_sum > FullTokens);
+  assign overflow    = gather_over || absorb_over;
 
   // Outbound descriptor
   always_comb begin
@@ -470,8 +478,8 @@ module tst_snoop_pipe #(
     ret_queue_valid_o = reinject;
     ret_queue_idx_o = s1_ret_idx;
 
-    error_o.valid = s1_valid && overflow;
-    error_o.kind = ERR_TOKEN_COUNT;
+    error_o.valid = overflow;
+    error_o.kind = ERR_MERGE_OVERFLOW;
     error_o.addr = s1_addr;
   end
 
@@ -524,9 +532,10 @@ module tst_snoop_pipe #(
   ) == 1'(RING))
   else $error("tst_snoop_pipe: line %h belongs to the other ring", s0_addr);
 
-  a_tokens_conserved :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_valid |-> !overflow)
-  else $error("tst_snoop_pipe: more than 16 tokens for line %h", s1_addr);
+  a_tag_write_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tag_wr_o.valid |-> tag_wr_o.tokens <= token_count_t'(TokensPerLine))
+  else $error("tst_snoop_pipe: tag write of %0d tokens for line %h", tag_wr_o.tokens, s1_addr);
 
   a_prio_answer_has_open_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -30,6 +30,7 @@ module snoop_harness #(
   localparam int TestHandOn = 6;
   localparam int TestRandom = 7;
   localparam int TestOpenBurst = 8;
+  localparam int TestOverflow = 9;
 
   localparam int unsigned Lines = 48;
   localparam int unsigned Sets = CFG.SETS;
@@ -257,6 +258,7 @@ module snoop_harness #(
   int               n_holder;
   int               n_claim;
   int               n_absorb;
+  int               n_overflow;
   int               n_reinject;
   int               n_ret_take;
   int               n_merge_prio;
@@ -297,6 +299,7 @@ module snoop_harness #(
   victim_event_t    exp_claim;
   logic             exp_answer;
   logic             exp_push;
+  error_event_t     exp_error;
 
   // Driven inputs
   logic             ret_want;
@@ -502,6 +505,15 @@ module snoop_harness #(
              line), rets.size());
   endtask
 
+  // More than 16 tokens in one place only follows a wrong return: 16 are kept
+  // and the merge overflow is reported
+  function automatic int capped(int line, int tokens);
+    if (tokens <= 16) return tokens;
+    exp_error = '{valid: 1'b1, kind: ERR_MERGE_OVERFLOW, addr: lines[line].addr};
+    n_overflow++;
+    return 16;
+  endfunction
+
   task automatic decide(op_t op);
     int   line;
     int   m_out;
@@ -542,7 +554,7 @@ module snoop_harness #(
       end
       if (idx < 0) return;
       if (m_out < 0 && lines[line].present && lines[line].tokens != 0) begin
-        lines[line].tokens += rets[idx].tokens;
+        lines[line].tokens = capped(line, lines[line].tokens + rets[idx].tokens);
         exp_tag_valid = 1'b1;
         exp_tag = '{
           valid: 1'b1,
@@ -635,7 +647,7 @@ module snoop_harness #(
             line,
             op.source,
             op.source,
-            victims[v].tokens + ret_tokens,
+            capped(line, victims[v].tokens + ret_tokens),
             victims[v].prio,
             victims[v].prio && victims[v].dirty,
             1'b1,
@@ -646,7 +658,7 @@ module snoop_harness #(
             line,
             op.source,
             op.source,
-            lines[line].tokens + ret_tokens,
+            capped(line, lines[line].tokens + ret_tokens),
             lines[line].prio,
             lines[line].prio && lines[line].dirty,
             1'b1,
@@ -657,7 +669,8 @@ module snoop_harness #(
           lines[line].tokens = 0;
           changed = 1'b1;
         end else if (ret_tokens != 0) begin
-          id = new_msg(line, op.source, op.source, ret_tokens, 1'b0, 1'b0, 1'b1, 1'b0);
+          id = new_msg(line, op.source, op.source, capped(line, ret_tokens), 1'b0, 1'b0, 1'b1,
+                       1'b0);
         end
       end
       if (id >= 0 && v >= 0 && (w || victims[v].prio)) begin
@@ -1098,6 +1111,7 @@ module snoop_harness #(
       exp_claim     = '0;
       exp_answer    = 1'b0;
       exp_push      = 1'b0;
+      exp_error     = '0;
       s1_op         = s0_op;
       if (s1_op.valid) decide(s1_op);
 
@@ -1144,7 +1158,9 @@ module snoop_harness #(
       end
       if (events.snoop_response !== exp_answer) fail("snoop_response event mismatch");
       if (events.ret !== ret.valid) fail("ret event mismatch");
-      if (error.valid) fail($sformatf("engine reported error %p", error));
+      if (error.valid !== exp_error.valid || (exp_error.valid && error !== exp_error)) begin
+        fail($sformatf("error %p, expected %p", error, exp_error));
+      end
       if (exp_push && (mshr_out_ready || (evict_out_ready && evict_live()))) begin
         fail("unit push offered in a cycle the pipeline pushes");
       end
@@ -1429,6 +1445,7 @@ module snoop_harness #(
         TestLatency:     stim_latency();
         TestPressure:    stim_random(70, 1'b0);
         TestReturns:     stim_random(30, 1'b0);
+        TestOverflow:    stim_random(30, 1'b0);
         TestHandOn:      stim_random(50, 1'b0);
         TestOpenBurst:   stim_open_burst();
         default:         stim_random(rate_req, 1'b0);
@@ -1591,10 +1608,12 @@ module snoop_harness #(
     // Returns from the ring
     if (!ret_want && !quiet_test && !full && rnd(
         0, 99
-      ) < ((test_i == TestReturns) ? 30 : (test_i == TestPressure) ? 15 : 4)) begin
+      ) < ((test_i == TestReturns || test_i == TestOverflow) ? 30 :
+           (test_i == TestPressure) ? 15 : 4)) begin
       line = pick_line();
-      if (line >= 0 && tokens_here(line) < 16) begin
-        ret_tokens = rnd(1, 16 - tokens_here(line));
+      if (line >= 0 && (tokens_here(line) < 16 || test_i == TestOverflow)) begin
+        // The overflow test also sends returns the line has no room for
+        ret_tokens = (test_i == TestOverflow) ? rnd(1, 16) : rnd(1, 16 - tokens_here(line));
         ret_line   = line;
         ret_want <= 1'b1;
         ret_msg <= '{
@@ -1755,6 +1774,7 @@ module snoop_harness #(
     n_holder = 0;
     n_claim = 0;
     n_absorb = 0;
+    n_overflow = 0;
     n_reinject = 0;
     n_ret_take = 0;
     n_merge_prio = 0;

@@ -71,6 +71,7 @@ module tb;
       "hand_on":      test = 6;
       "random":       test = 7;
       "open_burst":   test = 8;
+      "overflow":     test = 9;
       default: begin
         $error("unknown test %s", name);
         $fatal(1);
@@ -122,6 +123,13 @@ module tb;
     end
     $display("data messages sent a cycle early: %0d and %0d", g_ring[0].u_harness.n_late,
              g_ring[1].u_harness.n_late);
+
+    if (test == 9) begin
+      $display("merge overflows: %0d and %0d", g_ring[0].u_harness.n_overflow,
+               g_ring[1].u_harness.n_overflow);
+      need(0, "merge overflows", g_ring[0].u_harness.n_overflow, 10);
+      need(1, "merge overflows", g_ring[1].u_harness.n_overflow, 10);
+    end
 
     // Only the probe bypass test sends no data
     if (test != 2) begin
@@ -219,6 +227,10 @@ module tb;
         need(ring, "queued returns turned round", n_turn, 5);
       end
       6: need(ring, "hand-on extensions", n_merge_hand_on, 5);
+      9: begin
+        need(ring, "absorbed returns", n_absorb, 20);
+        need(ring, "returns taken by a GETM", n_ret_take, 20);
+      end
       // The old table held 16 messages
       8: begin
         need(ring, "open messages queued at once", max_open, 17);
