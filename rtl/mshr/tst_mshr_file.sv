@@ -639,6 +639,9 @@ module tst_mshr_file #(
   logic stray_take;
   error_event_t error_d;
   error_event_t error_q;
+  error_event_t unexpected;
+  error_event_t owed_d;
+  error_event_t owed_q;
   event_pulses_t events_q;
   logic [ForwardOwedBits-1:0] forward_owed_q;
   logic [ForwardOwedBits-1:0] forward_owed_d;
@@ -658,25 +661,38 @@ module tst_mshr_file #(
     end
   end
 
+  // The error output carries one kind a cycle. An unexpected message beside an
+  // overflow is owed and reported in the next cycle without a new error.
   always_comb begin
-    error_d = '0;
+    unexpected = '0;
     for (int i = Entries - 1; i >= 0; i--) begin
       if (err_unexpected[i]) begin
-        error_d.valid = 1'b1;
-        error_d.kind  = ERR_UNEXPECTED_MESSAGE;
-        error_d.addr  = addr_of[i];
+        unexpected.valid = 1'b1;
+        unexpected.kind  = ERR_UNEXPECTED_MESSAGE;
+        unexpected.addr  = addr_of[i];
       end
     end
-    if (stray_take && !error_d.valid) begin
-      error_d.valid = 1'b1;
-      error_d.kind  = ERR_UNEXPECTED_MESSAGE;
+    if (stray_take && !unexpected.valid) begin
+      unexpected.valid = 1'b1;
+      unexpected.kind  = ERR_UNEXPECTED_MESSAGE;
     end
+
+    error_d = unexpected;
+    owed_d  = owed_q;
     for (int i = Entries - 1; i >= 0; i--) begin
       if (err_overflow[i]) begin
         error_d.valid = 1'b1;
         error_d.kind  = ERR_MERGE_OVERFLOW;
         error_d.addr  = addr_of[i];
       end
+    end
+    if (error_d.valid && error_d.kind == ERR_MERGE_OVERFLOW && unexpected.valid) begin
+      owed_d = unexpected;
+    end else if (!error_d.valid && owed_q.valid) begin
+      error_d = owed_q;
+      owed_d  = '0;
+    end else if (unexpected.valid) begin
+      owed_d = '0;
     end
   end
 
@@ -696,10 +712,12 @@ module tst_mshr_file #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       error_q        <= '0;
+      owed_q         <= '0;
       events_q       <= '0;
       forward_owed_q <= '0;
     end else begin
       error_q          <= error_d;
+      owed_q           <= owed_d;
       events_q         <= '0;
       events_q.miss    <= alloc_fire;
       events_q.collect <= collect_fire;

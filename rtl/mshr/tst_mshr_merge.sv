@@ -72,20 +72,19 @@ module tst_mshr_merge #(
   assign tok_whole   = tok_hit && !take_tok.copy;
   assign data_whole  = data_hit && !take_data.copy;
   assign prio_in_o   = (tok_whole && take_tok.prio) || (data_whole && take_data.prio);
-  assign dirty_in_o  = (tok_whole && take_tok.dirty) || (data_whole && take_data.dirty);
+  // A dirty bit counts only with the P it travels with
+  assign dirty_in_o  = (tok_whole && take_tok.prio && take_tok.dirty) ||
+                       (data_whole && take_data.prio && take_data.dirty);
   assign data_in_o   = data_hit && take_data.has_data && kind_i != REQ_COLLECT && outstanding_i;
   assign prio_gained = prio_in_o && !prio_i && outstanding_i;
 
-  function automatic logic take_ok(logic valid, logic copy, logic has_data, logic prio, logic dirty,
+  function automatic logic take_ok(logic valid, logic copy, logic has_data, logic prio,
                                    logic to_self, logic take_all, logic take_prio, logic take_copy);
     if (!valid) begin
       return 1'b1;
     end
     if (copy) begin
       return take_copy && has_data;
-    end
-    if (dirty && !prio) begin
-      return 1'b0;
     end
     if (take_all) begin
       return 1'b1;
@@ -99,7 +98,6 @@ module tst_mshr_merge #(
       take_tok.copy,
       take_tok.has_data,
       take_tok.prio,
-      take_tok.dirty,
       1'b0,
       seen_take_all_i,
       seen_take_prio_i,
@@ -110,7 +108,6 @@ module tst_mshr_merge #(
       take_data.copy,
       take_data.has_data,
       take_data.prio,
-      take_data.dirty,
       take_data.dest == stop_id_i && take_data.fdest == stop_id_i,
       seen_take_all_i,
       seen_take_prio_i,
@@ -130,9 +127,15 @@ module tst_mshr_merge #(
 
   assign overflow_o = outstanding_i && token_sum > token_sum_t'(TokensPerLine);
   assign tokens_o = overflow_o ? AllTokens : token_count_t'(token_sum);
+  // A second P or a dirty message without P is taken, and the extra P or the
+  // dirty bit is ignored
+  logic dirty_without_prio;
+
+  assign dirty_without_prio = (tok_hit && take_tok.dirty && !take_tok.prio) ||
+                              (data_hit && take_data.dirty && !take_data.prio);
   assign unexpected_o = (tok_hit || data_hit) &&
       (!outstanding_i || !tok_allowed || !data_allowed || (prio_in_o && prio_i) ||
-       (tok_whole && take_tok.prio && data_whole && take_data.prio));
+       (tok_whole && take_tok.prio && data_whole && take_data.prio) || dirty_without_prio);
 
   // Records and whole takes widen fdest, writes set store-pending
   function automatic stop_id_t further(logic ring, stop_id_t self, stop_id_t a, stop_id_t b);

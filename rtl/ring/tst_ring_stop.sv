@@ -314,7 +314,8 @@ module tst_ring_stop #(
     take_data_d.has_data      = 1'b1;
     take_data_d.tokens        = data_copy ? tst_pkg::token_count_t'(1) : ring_data_i.tokens;
     take_data_d.prio          = ring_data_i.prio && !data_copy;
-    take_data_d.dirty         = ring_data_i.dirty && !data_copy;
+    // A copy keeps the dirty bit, so that the MSHR sees a dirty message without P
+    take_data_d.dirty         = ring_data_i.dirty;
     take_data_d.store_pending = ring_data_i.store_pending;
     take_data_d.fdest         = ring_data_i.fdest;
     take_data_d.dest          = ring_data_i.dest;

@@ -153,6 +153,7 @@ module tst_mshr_file_env #(
   bit          random_on;  // random traffic on
   bit          draining;  // no new work, the world completes every entry
   bit          expect_errors;  // error test: the model is not applied
+  bit          ring_broken;  // a wrong message was taken: the model runs, conservation is off
   bit          hold_inject;  // the stop finds no free slot
   bit          hold_rsp;  // the L1 does not take responses
   int          p_alloc;  // percent per cycle
@@ -1144,7 +1145,7 @@ module tst_mshr_file_env #(
     end
 
     // Errors only where a test provokes them
-    if (error.valid && !expect_errors) begin
+    if (error.valid && !expect_errors && !ring_broken) begin
       fail($sformatf("error event %p", error));
     end
   endtask
@@ -1380,6 +1381,8 @@ module tst_mshr_file_env #(
         w_dirty[l] = 1'b0;
       end
     end
+    // A wrong message past 16 tokens leaves the miss at 16
+    if (e_tokens[l] > AllTokens) e_tokens[l] = AllTokens;
     if (t.has_data && e_kind[l] != K_COLLECT) begin
       e_has_data[l] = 1'b1;
       e_need_fill[l] = e_need_fill[l] || arr[l] != t.data;
@@ -1768,7 +1771,7 @@ module tst_mshr_file_env #(
         check_outputs();
       end
       apply_events();
-      if (!expect_errors) check_conservation_all();
+      if (!expect_errors && !ring_broken) check_conservation_all();
       check_progress();
       ->cycle_done;
     end
@@ -1921,6 +1924,7 @@ module tst_mshr_file_env #(
     random_on = 1'b0;
     draining = 1'b0;
     expect_errors = 1'b0;
+    ring_broken = 1'b0;
     hold_inject = 1'b0;
     hold_rsp = 1'b0;
     p_ready = 100;

@@ -686,6 +686,117 @@ task automatic test_errors();
   expect_errors = 1'b0;
   do_reset(2);
 
+  // The cases below run with the model on: the miss goes on as the error
+  // kinds say, and only the token count is no longer conserved
+
+  // Past 16 tokens the miss keeps 16 and completes
+  l = 23;
+  do_alloc(l, CORE_READ_UNIQUE, id);
+  wait_out(l);
+  ring_broken = 1'b1;
+  expect_rsp(l, id, GRANT_UNIQUE, 1'b1);
+  expect_tag(l, 16, 1'b1);
+  send_data(l, 10, 1'b1);
+  sc_tok_line[l_ring[l]] = l;
+  sc_tok[l_ring[l]] = make_take(l, 10, 1'b0, 1'b0, 1'b0, 1'b0, stop_id, stop_id, 1'b0);
+  expect_error("merge above 16 tokens, going on", ERR_MERGE_OVERFLOW, l);
+  wait_gone(l);
+  do_reset(2);
+  ring_broken = 1'b0;
+
+  // A second P is taken with its tokens, and the miss completes on the sum
+  l = 24;
+  do_alloc(l, CORE_READ_UNIQUE, id);
+  wait_out(l);
+  ring_broken = 1'b1;
+  expect_rsp(l, id, GRANT_UNIQUE, 1'b1);
+  expect_tag(l, 16, 1'b1);
+  send_data(l, 5, 1'b1);
+  sc_data_line[l_ring[l]] = l;
+  sc_data[l_ring[l]] = make_take(l, 3, 1'b1, 1'b1, 1'b1, 1'b0, stop_id, stop_id, 1'b0);
+  expect_error("a second P, going on", ERR_UNEXPECTED_MESSAGE, l);
+  send_tok(l, 8);
+  wait_gone(l);
+  do_reset(2);
+  ring_broken = 1'b0;
+
+  // A second P past 16 tokens: both kinds are reported, one a cycle later
+  l = 21;
+  do_alloc(l, CORE_READ_UNIQUE, id);
+  wait_out(l);
+  ring_broken = 1'b1;
+  expect_rsp(l, id, GRANT_UNIQUE, 1'b1);
+  expect_tag(l, 16, 1'b1);
+  send_data(l, 10, 1'b1);
+  sc_data_line[l_ring[l]] = l;
+  sc_data[l_ring[l]] = make_take(l, 10, 1'b1, 1'b0, 1'b1, 1'b0, stop_id, stop_id, 1'b0);
+  begin
+    bit saw_overflow;
+    bit saw_unexpected;
+    saw_overflow   = 1'b0;
+    saw_unexpected = 1'b0;
+    for (int i = 0; i < 4; i++) begin
+      one_cycle();
+      if (error.valid && error.addr == l_addr[l]) begin
+        if (error.kind == ERR_MERGE_OVERFLOW) saw_overflow = 1'b1;
+        if (error.kind == ERR_UNEXPECTED_MESSAGE) saw_unexpected = 1'b1;
+      end
+    end
+    checks++;
+    if (!(saw_overflow && saw_unexpected)) begin
+      fail($sformatf("second P past 16 tokens: overflow %0b unexpected %0b", saw_overflow,
+                     saw_unexpected));
+    end
+  end
+  wait_gone(l);
+  do_reset(2);
+  ring_broken = 1'b0;
+
+  // A reader takes its own answer that is dirty without P: taken, kept clean
+  l = 25;
+  do_alloc(l, CORE_READ_SHARED, id);
+  wait_out(l);
+  ring_broken = 1'b1;
+  expect_rsp(l, id, GRANT_SHARED, 1'b1);
+  expect_tag(l, 2, 1'b0);
+  sc_data_line[l_ring[l]] = l;
+  sc_data[l_ring[l]] = make_take(l, 2, 1'b0, 1'b1, 1'b1, 1'b0, stop_id, stop_id, 1'b0);
+  expect_error("dirty answer without P", ERR_UNEXPECTED_MESSAGE, l);
+  wait_gone(l);
+  do_reset(2);
+  ring_broken = 1'b0;
+
+  // The same for a copy
+  l = 26;
+  do_alloc(l, CORE_READ_SHARED, id);
+  wait_out(l);
+  wait_back(l);
+  ring_broken = 1'b1;
+  expect_rsp(l, id, GRANT_SHARED, 1'b1);
+  expect_tag(l, 1, 1'b0);
+  sc_data_line[l_ring[l]] = l;
+  sc_data[l_ring[l]] = make_take(l, 1, 1'b0, 1'b1, 1'b1, 1'b1, stop_at(l, 3), stop_at(l, 3), 1'b0);
+  expect_error("dirty copy without P", ERR_UNEXPECTED_MESSAGE, l);
+  wait_gone(l);
+  do_reset(2);
+  ring_broken = 1'b0;
+
+  // A writer that holds P takes a dirty message without P: its dirty bit is dropped
+  l = 22;
+  do_alloc(l, CORE_READ_UNIQUE, id);
+  wait_out(l);
+  ring_broken = 1'b1;
+  expect_rsp(l, id, GRANT_UNIQUE, 1'b1);
+  expect_tag(l, 16, 1'b1);
+  send_data(l, 6, 1'b1);
+  sc_data_line[l_ring[l]] = l;
+  sc_data[l_ring[l]] = make_take(l, 10, 1'b0, 1'b1, 1'b1, 1'b0, stop_id, stop_id, 1'b0);
+  expect_error("dirty data without P to a holder of P", ERR_UNEXPECTED_MESSAGE, l);
+  wait_gone(l);
+  if (c_dirty[l]) fail("dirty bit of a message without P kept");
+  do_reset(2);
+  ring_broken = 1'b0;
+
   // And the file works normally afterwards
   l = 27;
   do_alloc(l, CORE_READ_SHARED, id);

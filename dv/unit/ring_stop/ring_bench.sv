@@ -643,7 +643,7 @@ module ring_bench #(
     exp_take_data[s] = expected_take(vd.kind == GO_TAKE || vd.kind == GO_COPY, vd.idx,
                                      vd.kind == GO_COPY, 1, (vd.kind == GO_COPY) ? 1 : int'(di.tokens
                                      ), (vd.kind == GO_COPY) ? 1'b0 : di.prio,
-                                     (vd.kind == GO_COPY) ? 1'b0 : di.dirty, di.store_pending,
+                                     di.dirty, di.store_pending,
                                      di.fdest, di.dest, di.data);
 
     exp_ret = '0;
