@@ -183,6 +183,7 @@ module tb;
   bit trace = 1'b0;
   bit expect_errors = 1'b0;
   int unsigned errors_seen = 0;
+  error_event_t last_error = '0;
   longint unsigned last_hit_cycle = 0;
   longint unsigned cycle = 0;
   longint unsigned watchdog_limit = 200000;
@@ -206,6 +207,20 @@ module tb;
   int unsigned mshr_delay_span = 30;
   bit mshr_merge_allowed = 1'b1;
   bit wb_hold = 1'b0;
+
+  // Beats that break the L1 rules, driven in place of the L1 model's own
+  typedef enum int {
+    BAD_NONE,
+    BAD_ANY,
+    BAD_FIRST,
+    BAD_SECOND
+  } bad_when_e;
+  bad_when_e bad_rsp_when = BAD_NONE;
+  probe_rsp_t bad_rsp;
+  bit bad_rsp_shown = 1'b0;
+  bad_when_e bad_wb_when = BAD_NONE;
+  core_wb_t bad_wb;
+  bit bad_wb_shown = 1'b0;
   bit mshr_probes = 1'b0;
   bit exact_latency = 1'b0;
   int unsigned pool_sets = 4;
@@ -542,6 +557,7 @@ module tb;
     probe_answer_t answer;
     int unsigned delay;
     int unsigned beat;
+    bit broken;
   } l1_probe_t;
 
   l1_probe_t l1_probes[$];
@@ -655,7 +671,10 @@ module tb;
     if (error_o.valid && !expect_errors) begin
       fail($sformatf("unexpected error event, kind %0d", error_o.kind));
     end
-    if (error_o.valid) errors_seen++;
+    if (error_o.valid) begin
+      errors_seen++;
+      last_error = error_o;
+    end
     if (events_o.miss || events_o.snoop_response || events_o.forward || events_o.eviction ||
         events_o.collect || events_o.ret) begin
       fail("event pulse other than hit");
@@ -1152,6 +1171,7 @@ module tb;
       item.probe = probe_o;
       item.delay = 1 + rnd(3);
       item.beat = 0;
+      item.broken = 1'b0;
       line = l1_of(probe_o.addr);
       item.answer.wb_merge = 1'b0;
       if (wb_active && wb_addr == probe_o.addr) begin
@@ -1174,7 +1194,20 @@ module tb;
       l1_probes.push_back(item);
     end
 
-    if (probe_rsp_fire) begin
+    // A broken beat inside an answer ends it, and the L1 sends nothing more for it
+    if (probe_rsp_fire && bad_rsp_shown) begin
+      if (bad_rsp_when != BAD_ANY) begin
+        l1_probes[0].broken = 1'b1;
+        if (bad_rsp_when == BAD_FIRST) begin
+          l1_probes[0].answer.had_copy = bad_rsp.had_copy;
+          l1_probes[0].answer.dirty = bad_rsp.dirty;
+        end
+        answer_log_any.push_back(l1_probes[0]);
+        void'(l1_probes.pop_front());
+      end
+      bad_rsp_shown = 1'b0;
+      bad_rsp_when  = BAD_NONE;
+    end else if (probe_rsp_fire) begin
       if (probe_rsp_i.last) begin
         answer_log_any.push_back(l1_probes[0]);
         void'(l1_probes.pop_front());
@@ -1183,9 +1216,15 @@ module tb;
       end
     end
 
-    // Drive the oldest answer
+    // Drive the oldest answer, or a broken beat at the chosen point of it
     probe_rsp_valid_i <= 1'b0;
-    if (l1_probes.size() != 0) begin
+    if (bad_rsp_shown || bad_rsp_when == BAD_ANY ||
+        (bad_rsp_when == BAD_FIRST && l1_probes.size() != 0 && l1_probes[0].beat == 0) ||
+        (bad_rsp_when == BAD_SECOND && l1_probes.size() != 0 && l1_probes[0].beat == 1)) begin
+      bad_rsp_shown = 1'b1;
+      probe_rsp_valid_i <= 1'b1;
+      probe_rsp_i <= bad_rsp;
+    end else if (l1_probes.size() != 0) begin
       if (l1_probes[0].delay > 0) begin
         l1_probes[0].delay--;
       end else begin
@@ -1207,6 +1246,16 @@ module tb;
     l1_line_t   line;
     line_addr_t candidate;
     wb_record_t record;
+    // A broken beat replaces the model's; a broken second beat ends its writeback
+    if (wb_fire && bad_wb_shown) begin
+      if (bad_wb_when == BAD_SECOND) begin
+        wb_active = 1'b0;
+        wb_pending_l1.delete(wb_addr);
+      end
+      bad_wb_shown = 1'b0;
+      bad_wb_when  = BAD_NONE;
+      wb_fire      = 1'b0;
+    end
     if (wb_fire) begin
       wb_beat++;
       if (wb_beat == 2) begin
@@ -1242,6 +1291,12 @@ module tb;
     core_wb_i.addr  <= wb_addr;
     core_wb_i.last  <= (wb_beat == 1);
     core_wb_i.data  <= wb_data[wb_beat*BeatBits+:BeatBits];
+    if (bad_wb_shown || (bad_wb_when == BAD_FIRST && !wb_active) ||
+        (bad_wb_when == BAD_SECOND && wb_active && wb_beat == 1)) begin
+      bad_wb_shown = 1'b1;
+      core_wb_valid_i <= 1'b1;
+      core_wb_i <= bad_wb;
+    end
   endtask
 
   task automatic start_writeback(line_addr_t addr);
@@ -1597,7 +1652,8 @@ module tb;
               (item.req.kind == PROBE_INVALIDATE && entry.state.l1_present))) begin
             fail("L1 bits not cleared by the time of the done pulse");
           end
-          if (answer.dirty && entry.addr == item.req.addr && data_mem[set_of(
+          // After a broken answer the line's data is undefined
+          if (answer.dirty && !logged.broken && entry.addr == item.req.addr && data_mem[set_of(
                   item.req.addr
               )][item.req.way] != answer.data) begin
             fail("dirty probe data not in the array by the done pulse");
@@ -2269,6 +2325,121 @@ module tb;
     if (l1_of(a).data != value) fail("read after the writeback returned the old line");
   endtask
 
+  // Beats that break the L1 rules: each raises ERR_L1_PROTOCOL once and is
+  // taken. A broken writeback is discarded, a broken probe answer completes
+  // its probe, and an answer with no probe waiting changes nothing.
+  task automatic expect_l1_error(string what, int unsigned seen_before, line_addr_t addr);
+    if (errors_seen != seen_before + 1) begin
+      fail($sformatf("%s: %0d error events, expected 1", what, errors_seen - seen_before));
+    end else if (last_error.kind != ERR_L1_PROTOCOL || last_error.addr != addr) begin
+      fail($sformatf("%s: error kind %0d at %h, expected %0d at %h", what, last_error.kind,
+                     last_error.addr, ERR_L1_PROTOCOL, addr));
+    end
+  endtask
+
+  task automatic wait_bad_taken(string what);
+    int unsigned waited;
+    waited = 0;
+    while ((bad_rsp_when != BAD_NONE || bad_wb_when != BAD_NONE) && waited < 300) begin
+      @(posedge clk_i);
+      waited++;
+    end
+    if (waited >= 300) fail($sformatf("%s: broken beat never taken", what));
+    wait_cycles(4);
+  endtask
+
+  task automatic test_l1_errors();
+    line_addr_t a;
+    line_addr_t b;
+    line_addr_t c;
+    line_data_t value;
+    int unsigned seen_before;
+    int unsigned done_before;
+    a = pool_line(1, 3);
+    b = pool_line(2, 3);
+    c = pool_line(3, 3);
+    expect_errors = 1'b1;
+
+    // A probe answer with no probe waiting
+    seen_before = errors_seen;
+    bad_rsp = '{had_copy: 1'b1, dirty: 1'b0, last: 1'b1, data: '1};
+    bad_rsp_when = BAD_ANY;
+    wait_bad_taken("answer without a probe");
+    expect_l1_error("answer without a probe", seen_before, '0);
+
+    // A first beat with dirty equal to last is the whole answer, and the probe
+    // completes on it; the line's data is undefined from then on
+    install_line(a, 1, make_state(16, 1'b1, 1'b1, 1'b1), golden_of(a));
+    value = random_line();
+    give_l1(a, L1_UNIQUE, 1'b1, value);
+    golden[a] = value;
+    for (int k = 1; k >= 0; k--) begin
+      seen_before = errors_seen;
+      done_before = probes_done;
+      bad_rsp = '{had_copy: 1'b1, dirty: k[0], last: k[0], data: '1};
+      bad_rsp_when = BAD_FIRST;
+      ask_probe(PROBER_SNOOP0, a, 1, PROBE_DOWNGRADE, 1'b0);
+      wait_quiet(500);
+      expect_l1_error($sformatf("first beat with dirty and last %0d", k), seen_before, a);
+      if (probes_done != done_before + 1) fail("probe not completed by its broken answer");
+    end
+
+    // A second dirty beat without last ends the answer the same way
+    install_line(b, 2, make_state(16, 1'b1, 1'b1, 1'b1), golden_of(b));
+    value = random_line();
+    give_l1(b, L1_UNIQUE, 1'b1, value);
+    golden[b] = value;
+    seen_before = errors_seen;
+    done_before = probes_done;
+    bad_rsp = '{had_copy: 1'b1, dirty: 1'b1, last: 1'b0, data: '1};
+    bad_rsp_when = BAD_SECOND;
+    ask_probe(PROBER_SNOOP1, b, 2, PROBE_INVALIDATE, 1'b0);
+    wait_quiet(500);
+    expect_l1_error("second dirty beat without last", seen_before, b);
+    if (probes_done != done_before + 1) fail("probe not completed by its broken answer");
+
+    // A first writeback beat with last set
+    install_line(c, 3, make_state(16, 1'b1, 1'b1, 1'b1), golden_of(c));
+    give_l1(c, L1_UNIQUE, 1'b1, random_line());
+    seen_before = errors_seen;
+    bad_wb = '{addr: c, last: 1'b1, data: '1};
+    bad_wb_when = BAD_FIRST;
+    wait_bad_taken("first writeback beat with last");
+    expect_l1_error("first writeback beat with last", seen_before, c);
+    if (beat_writes_to(c) != 0) fail("dropped writeback beat reached the array");
+
+    // Second beats without last, or of another line: the writeback is discarded
+    for (int k = 0; k < 2; k++) begin
+      line_addr_t other;
+      other = pool_line(3, 4);
+      give_l1(c, L1_UNIQUE, 1'b1, random_line());
+      seen_before = errors_seen;
+      bad_wb = '{addr: (k == 0) ? c : other, last: (k != 0), data: '1};
+      bad_wb_when = BAD_SECOND;
+      start_writeback(c);
+      wait_bad_taken("broken second writeback beat");
+      wait_quiet(300);
+      expect_l1_error("broken second writeback beat", seen_before, (k == 0) ? c : other);
+      if (beat_writes_to(c) != 0 || data_mem[set_of(c)][3] != golden_of(c)) begin
+        fail("broken writeback reached the array");
+      end
+      if (!tag_mem[set_of(c)][3].state.l1_present) fail("broken writeback cleared L1-present");
+    end
+
+    // Both channels work normally afterwards
+    expect_errors = 1'b0;
+    value = random_line();
+    give_l1(c, L1_UNIQUE, 1'b1, value);
+    golden[c] = value;
+    start_writeback(c);
+    wait_quiet(300);
+    if (data_mem[set_of(c)][3] != value) fail("writeback after the errors not written");
+    done_before = probes_done;
+    ask_probe(PROBER_EVICT, a, 1, PROBE_INVALIDATE, 1'b0);
+    wait_quiet(300);
+    if (probes_done != done_before + 1) fail("probe after the errors not completed");
+  endtask
+
   task automatic test_probe_service();
     line_addr_t lines [Probers];
     line_data_t value;
@@ -2428,6 +2599,7 @@ module tb;
       "wb_after_collect": test_wb_after_collect();
       "probe_after_refill": test_probe_after_refill();
       "probe_service": test_probe_service();
+      "l1_errors": test_l1_errors();
       "backpressure": test_backpressure();
       "reset_mid": test_reset_mid();
       "random": test_random(20000);
