@@ -373,10 +373,11 @@ Error kinds:
      - the message is removed
    * - 3
      - ``ERR_MERGE_OVERFLOW``
-     - an outstanding miss takes tokens that would give it more than 16, or a
+     - an outstanding miss takes tokens that would give it more than 16, a
        buffered return is absorbed into a line that would then hold more
-       than 16
-     - the miss or line keeps 16 tokens and goes on
+       than 16, or a snoop answer would gather more than 16 from the line's
+       tags, victim entry and buffered returns
+     - the miss, line or answer keeps 16 tokens and goes on
    * - 4
      - ``ERR_UNEXPECTED_MESSAGE``
      - an outstanding miss takes a data message with P while it already
@@ -403,6 +404,9 @@ ring. The agent keeps running and later errors are recorded the same way.
 
 ``irq_o`` is high while any ``ERR_STATUS`` bit is set and not masked. When
 several errors arrive in one cycle the capture registers keep the one from the
-lowest-numbered unit. A counter clear wins over event pulses in the same
-cycle, and a counter advances by the number of units pulsing it in a cycle.
+lowest-numbered unit. A unit that finds two errors in one cycle (the token and
+data subrings of a stop, or a merge overflow beside an unexpected message in
+the MSHRs) reports the second one in the next cycle. A counter clear wins over
+event pulses in the same cycle, and a counter advances by the number of units
+pulsing it in a cycle.
 ``ERR_CAPTURE`` and the address registers read 0 while not valid.

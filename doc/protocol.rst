@@ -389,7 +389,8 @@ Errors
    * - a message with P at its fdest and not taken
      - ``ERR_PRIO_RETURN``
      - removed
-   * - a miss or an absorbing line that would hold more than 16 tokens
+   * - a miss, an absorbing line or a snoop answer that would hold more than
+       16 tokens
      - ``ERR_MERGE_OVERFLOW``
      - held at 16
    * - a second P for a miss that holds P, or dirty data without P
