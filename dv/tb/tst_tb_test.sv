@@ -3100,6 +3100,7 @@ module tst_tb_test #(
     end
   end
 
-`include "tst_tb_tests_grant.svh"
+  `include "tst_tb_tests_grant.svh"
+  `include "tst_tb_tests_evict.svh"
 
 endmodule
