@@ -107,6 +107,8 @@ module tst_tb_l1 #(
   int unsigned answer_count;
   int unsigned answer_index;
   longint unsigned answer_first_cycle;
+  bit extra_answer_on;
+  bit extra_wb_on;
 
   function automatic l1_state_e state_of(line_addr_t addr);
     return state.exists(addr) ? state[addr] : L1_INVALID;
@@ -283,6 +285,16 @@ module tst_tb_l1 #(
     end
   endfunction
 
+  // A beat a test added goes before the next beat of our own answer
+  function automatic bit extra_answer_due();
+    if (l1_extra_answer[stop].size() == 0) return 1'b0;
+    case (l1_extra_answer_slot[stop])
+      EXTRA_NO_PROBE: return answer_count == 0 && probe_q.size() == 0;
+      EXTRA_BEFORE_FIRST: return answer_count != 0 && answer_index == 0;
+      default: return answer_count == 2 && answer_index == 1;
+    endcase
+  endfunction
+
   function automatic void take_beat();
     int unsigned id = 32'(core_rsp_i.id);
     entry_t entry = table_q[id];
@@ -379,6 +391,8 @@ module tst_tb_l1 #(
       probe_announced = 1'b0;
       rsp_in_beat = 1'b0;
       answer_count = 0;
+      extra_answer_on = 1'b0;
+      extra_wb_on = 1'b0;
       offer_held = 1'b0;
       first_ready_cycle[stop] = 0;
     end else begin
@@ -477,7 +491,11 @@ module tst_tb_l1 #(
 
       // Probe answers, in probe order
       answer_busy = probe_rsp_valid_o;
-      if (probe_rsp_valid_o && probe_rsp_ready_i) begin
+      if (probe_rsp_valid_o && probe_rsp_ready_i && extra_answer_on) begin
+        void'(l1_extra_answer[stop].pop_front());
+        extra_answer_on = 1'b0;
+        answer_busy = 1'b0;
+      end else if (probe_rsp_valid_o && probe_rsp_ready_i) begin
         if (answer_index == 0) answer_first_cycle = now;
         answer_index++;
         answer_busy = 1'b0;
@@ -497,7 +515,12 @@ module tst_tb_l1 #(
             ))) begin
           prepare_answer(probe_q[0]);
         end
-        if (answer_count != 0 && (fixed_timing || !env::chance(knob_probe_rsp_gap))) begin
+        if (extra_answer_due()) begin
+          if (answer_count != 0) l1_extra_answer_line[stop] = probe_q[0].addr;
+          probe_rsp_valid_o <= 1'b1;
+          probe_rsp_o <= l1_extra_answer[stop][0];
+          extra_answer_on = 1'b1;
+        end else if (answer_count != 0 && (fixed_timing || !env::chance(knob_probe_rsp_gap))) begin
           probe_rsp_valid_o <= 1'b1;
           probe_rsp_o <= answer_beats[answer_index];
         end else begin
@@ -509,7 +532,10 @@ module tst_tb_l1 #(
       wb_busy = core_wb_valid_o;
       if (core_wb_valid_o && core_wb_ready_i) begin
         wb_busy = 1'b0;
-        if (wb_second_beat) begin
+        if (extra_wb_on) begin
+          void'(l1_extra_wb[stop].pop_front());
+          extra_wb_on = 1'b0;
+        end else if (wb_second_beat) begin
           wb_held.delete(wb_q[0]);
           wb_line.delete(wb_q[0]);
           void'(wb_q.pop_front());
@@ -520,7 +546,11 @@ module tst_tb_l1 #(
         end
       end
       if (!wb_busy) begin
-        if (wb_q.size() != 0 && (!wb_second_beat || now >= wb_beat_time) &&
+        if (l1_extra_wb[stop].size() != 0 && !wb_second_beat) begin
+          core_wb_valid_o <= 1'b1;
+          core_wb_o <= l1_extra_wb[stop][0];
+          extra_wb_on = 1'b1;
+        end else if (wb_q.size() != 0 && (!wb_second_beat || now >= wb_beat_time) &&
             (fixed_timing || !env::chance(
                 knob_wb_gap
             ))) begin

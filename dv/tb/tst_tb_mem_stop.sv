@@ -217,6 +217,7 @@ module tst_tb_mem_stop #(
               answers++;
             end else begin
               automatic ring_data_t injected = inject_data_q[stop_id_i].pop_front();
+              env::note_planted(32'(stop_id_i), ring, 1'b1, injected.addr);
               data_out.valid = 1'b1;
               data_out.addr = injected.addr;
               data_out.tokens = injected.tokens;
@@ -256,6 +257,7 @@ module tst_tb_mem_stop #(
                 inject_tok_q[stop_id_i][0].addr
             ) == ring) begin
           automatic ring_tok_t injected = inject_tok_q[stop_id_i].pop_front();
+          env::note_planted(32'(stop_id_i), ring, 1'b0, injected.addr);
           tok_out.valid = 1'b1;
           tok_out.addr = injected.addr;
           tok_out.tokens = injected.tokens;

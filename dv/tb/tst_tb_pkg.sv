@@ -182,6 +182,26 @@ package tst_tb_pkg;
   bit touched[line_addr_t];
   bit poison[line_addr_t];
 
+  // Tokens and P bits planted on a line beyond its 16 and one P, counted when
+  // a memory stop sends them. A stop may hold them until it drops them as its
+  // error rules say, so the checks allow them, and the test takes them off
+  // once it has seen the drop. Messages the memory stops send for a planted
+  // line are not format checked.
+  int unsigned extra_tokens[line_addr_t];
+  int unsigned extra_prio[line_addr_t];
+  bit planted[line_addr_t];
+
+  // Planted messages as the memory stops send them, until the monitor sees them
+  typedef struct {
+    longint unsigned cycle;
+    int unsigned stop;
+    int unsigned ring;
+    bit data;
+    line_addr_t addr;
+  } planted_send_t;
+
+  planted_send_t planted_sends[$];
+
   // L1 timing knobs, percent of cycles
   int unsigned knob_req_gap;
   int unsigned knob_wb_gap;
@@ -229,6 +249,20 @@ package tst_tb_pkg;
   // Memory stop whose background load also fills reserved slots, which holds
   // back the next stops' injections for as long as a test needs, or -1
   int hold_stop = -1;
+
+  // Beats a test adds on one L1's writeback and probe-answer channels, each
+  // held until accepted. Answer beats go at the point l1_extra_answer_slot
+  // names, and l1_extra_answer_line notes the line of the probe they went with.
+  typedef enum int {
+    EXTRA_NO_PROBE,
+    EXTRA_BEFORE_FIRST,
+    EXTRA_BEFORE_SECOND
+  } extra_slot_e;
+
+  core_wb_t l1_extra_wb[MaxStops][$];
+  probe_rsp_t l1_extra_answer[MaxStops][$];
+  extra_slot_e l1_extra_answer_slot[MaxStops];
+  line_addr_t l1_extra_answer_line[MaxStops];
 
   // Cover points: hits per named event
   int unsigned cover_count[string];
@@ -337,11 +371,18 @@ package tst_tb_pkg;
       );
     endfunction
 
+    // All 16 tokens, and perhaps planted ones the stop has not dropped yet
+    static function bit holds_all(int unsigned stop, line_addr_t addr);
+      int held = mon_hold(stop, addr);
+      int extra = extra_tokens.exists(addr) ? int'(extra_tokens[addr]) : 0;
+      return held >= int'(TokensPerLine) && held <= int'(TokensPerLine) + extra;
+    endfunction
+
     // Single writer: the agent holds all 16 tokens and no other L1 has a copy
     static function line_data_t ref_store(int unsigned stop, line_addr_t addr);
       bit [MaxStops-1:0] others;
       line_data_t value;
-      if (mon_hold(stop, addr) != TokensPerLine) begin
+      if (!holds_all(stop, addr)) begin
         fail($sformatf(
              "store by stop %0d to line %h while it holds %0d tokens",
              stop,
@@ -373,7 +414,7 @@ package tst_tb_pkg;
                                         bit unique_copy, string how);
       int held = mon_hold(stop, addr);
       ref_loads++;
-      if (held == 0 || (unique_copy && held != TokensPerLine)) begin
+      if (held == 0 || (unique_copy && !holds_all(stop, addr))) begin
         fail($sformatf(
              "%s at stop %0d, line %h, while the agent holds %0d tokens", how, stop, addr, held));
       end
@@ -506,6 +547,36 @@ package tst_tb_pkg;
         end
       end
       return result;
+    endfunction
+
+    static function void note_planted(int unsigned stop, int unsigned ring, bit data,
+                                      line_addr_t addr);
+      planted_send_t sent;
+      if (!planted.exists(addr)) return;
+      sent.cycle = now;
+      sent.stop = stop;
+      sent.ring = ring;
+      sent.data = data;
+      sent.addr = addr;
+      planted_sends.push_back(sent);
+    endfunction
+
+    // A stop has dropped every planted token of a line, as the test has seen
+    static function void drop_extra_tokens(int unsigned stop, line_addr_t addr);
+      int extra = extra_tokens.exists(addr) ? int'(extra_tokens[addr]) : 0;
+      int held = mon_hold(stop, addr);
+      if (held != int'(TokensPerLine) + extra) begin
+        fail($sformatf(
+             "stop %0d holds %0d tokens of line %h where it should have dropped %0d of them",
+             stop,
+             held,
+             addr,
+             extra
+             ));
+        return;
+      end
+      mon_tokens[key(stop, addr)] = TokensPerLine;
+      extra_tokens.delete(addr);
     endfunction
 
     // -------------------------------------------------------------------------
@@ -810,6 +881,9 @@ package tst_tb_pkg;
       pred_prio_bit.delete();
       events.delete();
       probe_answers.delete();
+      extra_tokens.delete();
+      extra_prio.delete();
+      planted_sends.delete();
       foreach (cmd_q[agent]) cmd_q[agent].delete();
       foreach (results[ticket]) begin
         if (!results[ticket].done) finish_ticket(ticket, 1'b1);

@@ -38,6 +38,32 @@ module tst_tb_ring_monitor #(
     return touched.exists(addr);
   endfunction
 
+  // Messages a test places from a memory stop on a planted line
+  function automatic bit planted_send(int unsigned stop, line_addr_t addr);
+    return planted.exists(addr) && stop_kind(stop) == STOP_MEM;
+  endfunction
+
+  function automatic int extra_of(line_addr_t addr);
+    return extra_tokens.exists(addr) ? int'(extra_tokens[addr]) : 0;
+  endfunction
+
+  // A message a memory stop planted in an earlier cycle: it adds to the line
+  // and leaves nothing at the stop
+  function automatic bit take_planted(int unsigned stop, int unsigned ring, bit data,
+                                      line_addr_t addr, int tokens, bit prio);
+    foreach (planted_sends[index]) begin
+      if (planted_sends[index].cycle < now && planted_sends[index].stop == stop &&
+          planted_sends[index].ring == ring && planted_sends[index].data == data &&
+          planted_sends[index].addr == addr) begin
+        planted_sends.delete(index);
+        extra_tokens[addr] = 32'(extra_of(addr) + tokens);
+        extra_prio[addr] = (extra_prio.exists(addr) ? extra_prio[addr] : 0) + 32'(prio);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function automatic bit stop_ok(int unsigned stop);
     return stop < Stops;
   endfunction
@@ -122,7 +148,7 @@ module tst_tb_ring_monitor #(
   endfunction
 
   function automatic void check_tok(int unsigned stop, int unsigned ring, ring_tok_t msg);
-    if (poison.exists(msg.addr)) return;
+    if (poison.exists(msg.addr) || planted_send(stop, msg.addr)) return;
     if (msg.tokens == 0 || msg.tokens >= 5'(TokensPerLine) || msg.prio) begin
       env::fail($sformatf(
                 "stop %0d ring %0d: malformed token message, line %h tokens %0d P %0d",
@@ -137,7 +163,7 @@ module tst_tb_ring_monitor #(
   endfunction
 
   function automatic void check_data(int unsigned stop, int unsigned ring, ring_data_t msg);
-    if (poison.exists(msg.addr)) return;
+    if (poison.exists(msg.addr) || planted_send(stop, msg.addr)) return;
     if (msg.tokens > 5'(TokensPerLine) || msg.tokens == 0 || msg.dirty && !msg.prio ||
         msg.tokens == 5'(TokensPerLine) && !msg.prio) begin
       env::fail($sformatf(
@@ -185,7 +211,8 @@ module tst_tb_ring_monitor #(
         end
       end
       default: begin
-        if (held < 0 || held > int'(TokensPerLine) || prio && held == 0) begin
+        if (held < 0 || held > int'(TokensPerLine) + extra_of(addr) ||
+            prio && held == 0 && !(extra_prio.exists(addr) && extra_prio[addr] != 0)) begin
           env::fail($sformatf("stop %0d holds %0d tokens (P %0d) of line %h", stop, held, prio, addr
                     ));
         end
@@ -212,7 +239,8 @@ module tst_tb_ring_monitor #(
           end
         end
       end
-      if (total != int'(TokensPerLine) || prios != 1) begin
+      if (total != int'(TokensPerLine) + extra_of(addr) ||
+          prios != 1 + (extra_prio.exists(addr) ? int'(extra_prio[addr]) : 0)) begin
         env::fail($sformatf("line %h: %0d tokens and %0d P in the system", addr, total, prios));
       end
     end
@@ -255,6 +283,14 @@ module tst_tb_ring_monitor #(
       if (delta == 0 && prio_delta == 0) continue;
       held = env::mon_hold(stop, addr) + delta;
       prio = int'(env::mon_prio(stop, addr)) + prio_delta;
+
+      // A planted second P is dropped where it meets the first
+      if (prio == 2 && stop_kind(stop) == STOP_AGENT && extra_prio.exists(addr) &&
+          extra_prio[addr] != 0) begin
+        prio = 1;
+        extra_prio[addr]--;
+        env::count_cover("planted P dropped");
+      end
       if (prio < 0 || prio > 1) begin
         env::fail($sformatf("stop %0d: P count %0d for line %h", stop, prio, addr));
       end
@@ -270,7 +306,7 @@ module tst_tb_ring_monitor #(
 
   function automatic void cover_send(int unsigned stop, bit data, line_addr_t addr, int tokens,
                                      bit prio, bit store_pending, stop_id_t dest, stop_id_t fdest);
-    if (poison.exists(addr)) return;
+    if (poison.exists(addr) || planted_send(stop, addr)) return;
     if (stop_kind(stop) == STOP_MEM) begin
       env::count_cover("memory answer");
       if (dest != fdest) env::count_cover("memory answer widened by a later request");
@@ -382,6 +418,17 @@ module tst_tb_ring_monitor #(
       env::count_cover("home slot reserved");
     end
 
+    // Planted messages leave nothing at their memory stop
+    if (stop_kind(stop) == STOP_MEM && tok_out.valid && !same_tok(tok_in, tok_out) &&
+        !poison.exists(tok_out.addr) &&
+        take_planted(stop, ring, 1'b0, tok_out.addr, int'(tok_out.tokens), tok_out.prio)) begin
+      tok_out.valid = 1'b0;
+    end
+    if (stop_kind(stop) == STOP_MEM && data_out.valid && !same_data(data_in, data_out) &&
+        !poison.exists(data_out.addr) &&
+        take_planted(stop, ring, 1'b1, data_out.addr, int'(data_out.tokens), data_out.prio)) begin
+      data_out.valid = 1'b0;
+    end
     account(stop, ring, tok_in, data_in, tok_out, data_out);
   endfunction
 
