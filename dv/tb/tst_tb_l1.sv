@@ -516,7 +516,11 @@ module tst_tb_l1 #(
           prepare_answer(probe_q[0]);
         end
         if (extra_answer_due()) begin
-          if (answer_count != 0) l1_extra_answer_line[stop] = probe_q[0].addr;
+          // A broken answer leaves the probed line's data undefined
+          if (answer_count != 0) begin
+            l1_extra_answer_line[stop] = probe_q[0].addr;
+            data_undefined[probe_q[0].addr] = 1'b1;
+          end
           probe_rsp_valid_o <= 1'b1;
           probe_rsp_o <= l1_extra_answer[stop][0];
           extra_answer_on = 1'b1;

@@ -94,7 +94,7 @@ module tst_tb_mem_stop #(
       env::fail($sformatf(
                 "memory stop %0d: return of 16 tokens without P, line %h", stop_id_i, msg.addr));
     end
-    if (!poison.exists(msg.addr)) begin
+    if (!poison.exists(msg.addr) && !data_undefined.exists(msg.addr)) begin
       if (!msg.dirty && msg.data != stored_line(msg.addr)) begin
         env::fail($sformatf(
                   "memory stop %0d: clean return of line %h differs from memory (%s)",

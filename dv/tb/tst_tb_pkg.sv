@@ -182,6 +182,9 @@ package tst_tb_pkg;
   bit touched[line_addr_t];
   bit poison[line_addr_t];
 
+  // Lines whose data a broken L1 answer has left undefined until the next store
+  bit data_undefined[line_addr_t];
+
   // Tokens and P bits planted on a line beyond its 16 and one P, counted when
   // a memory stop sends them. A stop may hold them until it drops them as its
   // error rules say, so the checks allow them, and the test takes them off
@@ -404,6 +407,7 @@ package tst_tb_pkg;
       ref_count[addr] = ref_stores_of(addr) + 1;
       ref_latest[addr] = value;
       ref_writer[addr] = stop;
+      data_undefined.delete(addr);
       ref_stores++;
       last_store_cycle = now;
       return value;
@@ -418,7 +422,7 @@ package tst_tb_pkg;
         fail($sformatf(
              "%s at stop %0d, line %h, while the agent holds %0d tokens", how, stop, addr, held));
       end
-      if (value != ref_value(addr)) begin
+      if (value != ref_value(addr) && !data_undefined.exists(addr)) begin
         fail($sformatf(
              "%s at stop %0d, line %h: saw %s, expected %s",
              how,
@@ -884,6 +888,7 @@ package tst_tb_pkg;
       extra_tokens.delete();
       extra_prio.delete();
       planted_sends.delete();
+      data_undefined.delete();
       foreach (cmd_q[agent]) cmd_q[agent].delete();
       foreach (results[ticket]) begin
         if (!results[ticket].done) finish_ticket(ticket, 1'b1);
