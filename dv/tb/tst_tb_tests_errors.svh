@@ -91,12 +91,10 @@
     end
   endtask
 
-  // Registers of one recorded error, its masking and its clear. The captured
-  // address must be one of the two given; they differ only where the
-  // specification leaves the choice open. With masked set, ERR_MASK already
-  // masks the kind.
-  task automatic expect_error(int unsigned stop, error_kind_e kind, line_addr_t addr,
-                              line_addr_t alt_addr, bit masked, string what);
+  // Registers of one recorded error, its masking and its clear. With masked
+  // set, ERR_MASK already masks the kind.
+  task automatic expect_error(int unsigned stop, error_kind_e kind, line_addr_t addr, bit masked,
+                              string what);
     logic [31:0] status;
     logic [31:0] capture;
     logic [31:0] low;
@@ -121,14 +119,8 @@
     reg_read(stop, RegErrAddrLo, low);
     reg_read(stop, RegErrAddrHi, high);
     captured = {high[1:0], low};
-    if (captured != addr && captured != alt_addr) begin
-      env::fail($sformatf(
-                "%s: stop %0d captured line %h, expected %h%s",
-                label,
-                stop,
-                captured,
-                addr,
-                alt_addr != addr ? $sformatf(" or %h", alt_addr) : ""
+    if (captured != addr) begin
+      env::fail($sformatf("%s: stop %0d captured line %h, expected %h", label, stop, captured, addr
                 ));
     end
 
@@ -204,13 +196,16 @@
     quiesce();
   endtask
 
-  // First event of a kind for a line from a stop, waited for
-  task automatic wait_event(ev_kind_e kind, int unsigned stop, line_addr_t addr, string what);
+  // First event of a kind for a line from a stop at or after a cycle, waited for
+  task automatic wait_event(ev_kind_e kind, int unsigned stop, line_addr_t addr,
+                            longint unsigned after, string what, output longint unsigned cycle);
     longint unsigned start = now;
+    cycle = 0;
     forever begin
       foreach (events[index]) begin
         if (events[index].kind == kind && events[index].stop == stop &&
-            events[index].addr == addr) begin
+            events[index].addr == addr && events[index].cycle >= after) begin
+          cycle = events[index].cycle;
           return;
         end
       end
@@ -240,7 +235,7 @@
     if (data) inject_data_q[from].push_back(data_msg(addr, tokens, prio, dirty, far, far));
     else inject_tok_q[from].push_back(token_msg(addr, tokens, prio, far, far));
     quiesce();
-    expect_error(first, kind, addr, addr, 1'b0, what);
+    expect_error(first, kind, addr, 1'b0, what);
     serve_after(first, what);
   endtask
 
@@ -252,6 +247,7 @@
     ring_format_case(3, 1'b0, 16, 1'b1, 1'b0, 3, ERR_PRIO_ON_TOKEN_RING);
     ring_format_case(4, 1'b1, 17, 1'b1, 1'b1, 0, ERR_TOKEN_COUNT);
     ring_format_case(5, 1'b1, 31, 1'b0, 1'b0, 2, ERR_TOKEN_COUNT);
+    ring_format_case(8, 1'b0, 0, 1'b1, 1'b0, 3, ERR_TOKEN_COUNT);
     errors_end();
   endtask
 
@@ -259,6 +255,7 @@
     errors_begin();
     ring_format_case(6, 1'b1, 0, 1'b0, 1'b0, 1, ERR_TOKEN_COUNT);
     ring_format_case(7, 1'b1, 0, 1'b0, 1'b1, 0, ERR_TOKEN_COUNT);
+    ring_format_case(9, 1'b1, 0, 1'b1, 1'b1, 2, ERR_TOKEN_COUNT);
     errors_end();
   endtask
 
@@ -310,7 +307,7 @@
     reg_write(stop, RegErrMask, kind_bit(ERR_TOKEN_COUNT));
     inject_tok_q[from].push_back(token_msg(masked_addr, 0, 1'b0, stop, stop));
     quiesce();
-    expect_error(stop, ERR_TOKEN_COUNT, masked_addr, masked_addr, 1'b1, "masked first");
+    expect_error(stop, ERR_TOKEN_COUNT, masked_addr, 1'b1, "masked first");
     serve_after(stop, "masked first");
     errors_end();
   endtask
@@ -336,19 +333,19 @@
     irq_expected = MaxStops'(1) << far;
     inject_data_q[from].push_back(data_msg(addr, 16, 1'b1, 1'b0, far, far));
     quiesce();
-    expect_error(far, ERR_PRIO_RETURN, addr, addr, 1'b0, "P and 16 tokens");
+    expect_error(far, ERR_PRIO_RETURN, addr, 1'b0, "P and 16 tokens");
     serve_after(far, "P and 16 tokens");
 
-    // P alone and dirty, with dest short of fdest
+    // P as the only token, dirty, with dest short of fdest
     addr = err_line(ring_one, 1, 21, 2);
     from = 32'(CFG.MEM_STOP_ID[1]);
     first = env::next_agent(from, ring_of(addr));
     far = env::next_agent(first, ring_of(addr));
     poison_line(addr);
     irq_expected = MaxStops'(1) << far;
-    inject_data_q[from].push_back(data_msg(addr, 0, 1'b1, 1'b1, first, far));
+    inject_data_q[from].push_back(data_msg(addr, 1, 1'b1, 1'b1, first, far));
     quiesce();
-    expect_error(far, ERR_PRIO_RETURN, addr, addr, 1'b0, "P alone, dest short of fdest");
+    expect_error(far, ERR_PRIO_RETURN, addr, 1'b0, "P alone, dest short of fdest");
     serve_after(far, "P alone");
 
     // The fdest holds the line in its tags; the message must not reach them
@@ -360,7 +357,7 @@
     irq_expected = MaxStops'(1) << holder;
     inject_data_q[from].push_back(data_msg(addr, 3, 1'b1, 1'b0, holder, holder));
     quiesce();
-    expect_error(holder, ERR_PRIO_RETURN, addr, addr, 1'b0, "P to a holder without a miss");
+    expect_error(holder, ERR_PRIO_RETURN, addr, 1'b0, "P to a holder without a miss");
     env::drop_extra_tokens(holder, addr);
     prove_line(holder, addr, "P to a holder");
     serve_after(holder, "P to a holder");
@@ -387,16 +384,17 @@
       int unsigned home = home_stop(addr);
       op_e op = round == 0 ? OP_STORE : OP_LOAD;
       int unsigned ticket;
+      longint unsigned answered;
       string what = $sformatf("tokens behind memory's answer to a %s",
                               round == 0 ? "store" : "load");
       plant_line(addr);
       irq_expected = MaxStops'(1) << stop;
       ticket = env::issue(agent_at(stop), op, addr);
-      wait_event(EV_DATA, home, addr, what);
+      wait_event(EV_DATA, home, addr, 0, what, answered);
       inject_tok_q[home].push_back(token_msg(addr, 3, 1'b0, stop, stop));
       wait_ticket(ticket);
       quiesce();
-      expect_error(stop, ERR_MERGE_OVERFLOW, addr, addr, 1'b0, what);
+      expect_error(stop, ERR_MERGE_OVERFLOW, addr, 1'b0, what);
       env::drop_extra_tokens(stop, addr);
       prove_line(stop, addr, what);
       serve_after(stop, what);
@@ -411,16 +409,17 @@
     int unsigned stop = agent_stop(agents - 1);
     int unsigned from = feeder(stop, ring_of(addr));
     int unsigned ticket;
+    longint unsigned sent;
     errors_begin();
     plant_line(addr);
     irq_expected = MaxStops'(1) << stop;
     ticket = env::issue(agent_at(stop), OP_STORE, addr);
-    wait_event(EV_REQ, stop, addr, "early tokens");
+    wait_event(EV_REQ, stop, addr, 0, "early tokens", sent);
     inject_tok_q[from].push_back(token_msg(addr, 2, 1'b0, stop, stop));
     inject_tok_q[from].push_back(token_msg(addr, 3, 1'b0, stop, stop));
     wait_ticket(ticket);
     quiesce();
-    expect_error(stop, ERR_MERGE_OVERFLOW, addr, addr, 1'b0, "early tokens");
+    expect_error(stop, ERR_MERGE_OVERFLOW, addr, 1'b0, "early tokens");
     env::drop_extra_tokens(stop, addr);
     prove_line(stop, addr, "early tokens");
     serve_after(stop, "early tokens");
@@ -445,7 +444,7 @@
       if (round == 2) inject_data_q[from].push_back(data_msg(addr, 4, 1'b0, 1'b0, home, home));
       else inject_tok_q[from].push_back(token_msg(addr, 4, 1'b0, home, home));
       quiesce();
-      expect_error(stop, ERR_MERGE_OVERFLOW, addr, addr, 1'b0, what);
+      expect_error(stop, ERR_MERGE_OVERFLOW, addr, 1'b0, what);
       env::drop_extra_tokens(stop, addr);
       prove_line(stop, addr, what);
       serve_after(stop, what);
@@ -456,28 +455,58 @@
   // ---------------------------------------------------------------------------
   // Unexpected messages
   // ---------------------------------------------------------------------------
-  // A miss takes a planted P with no tokens, then memory's answer brings a second P
+  // A reader takes P with the line's last token at its holder, and a planted
+  // second P follows right behind. Stop A reads the line from memory with
+  // stop D's read recorded, so it keeps P and one more token; stop B's read
+  // takes that token and stop C's read takes P. The memory stop between A and
+  // C plants the second P once the first has passed it.
   task automatic test_err_unexpected_p();
-    errors_begin();
-    for (int unsigned round = 0; round < 2; round++) begin
-      line_addr_t addr = err_line(round % CFG.RING_COUNT, round, 50 + round, 2 - round);
-      int unsigned stop = agent_stop((agents - 1 + round) % agents);
-      int unsigned from = feeder(stop, ring_of(addr));
-      op_e op = round == 0 ? OP_STORE : OP_LOAD;
-      int unsigned ticket;
-      string what = $sformatf("second P to a %s miss", round == 0 ? "store" : "load");
-      plant_line(addr);
-      irq_expected = MaxStops'(1) << stop;
-      ticket = env::issue(agent_at(stop), op, addr);
-      wait_event(EV_REQ, stop, addr, what);
-      inject_data_q[from].push_back(data_msg(addr, 0, 1'b1, 1'b0, stop, stop));
-      wait_ticket(ticket);
-      quiesce();
-      if (extra_prio[addr] != 0) env::fail($sformatf("%s: the planted P stayed apart", what));
-      expect_error(stop, ERR_UNEXPECTED_MESSAGE, addr, addr, 1'b0, what);
-      prove_line(stop, addr, what);
-      serve_after(stop, what);
+    int unsigned holder = agent_stop(0);
+    int unsigned mem = holder;
+    int unsigned taker;
+    int unsigned copier;
+    int unsigned recorded;
+    line_addr_t addr = err_line(0, 1, 50, 2);
+    int unsigned ticket;
+    longint unsigned start;
+    longint unsigned sent;
+    need_agents(4);
+    while (stop_kind(mem) != STOP_MEM) mem = (mem + 1) % Stops;
+    taker = env::next_agent(mem, 0);
+    copier = env::next_agent(taker, 0);
+    recorded = env::next_agent(copier, 0);
+    if (recorded == holder) recorded = env::next_agent(holder, 0);
+    if (copier == holder || recorded == taker || recorded == copier) begin
+      env::fail("unexpected P: four distinct agents are needed on ring 0");
+      return;
     end
+    errors_begin();
+
+    ticket = env::issue(agent_at(holder), OP_LOAD, addr);
+    cycles(3);
+    void'(env::issue(agent_at(recorded), OP_LOAD, addr));
+    wait_ticket(ticket);
+    quiesce();
+    void'(env::issue(agent_at(copier), OP_LOAD, addr));
+    quiesce();
+    if (env::mon_hold(holder, addr) != 1 || !env::mon_prio(holder, addr)) begin
+      env::fail($sformatf("unexpected P: stop %0d holds %0d tokens, expected P alone", holder,
+                          env::mon_hold(holder, addr)));
+      env::dump_events(addr);
+    end
+
+    plant_line(addr);
+    irq_expected = MaxStops'(1) << taker;
+    start = now;
+    ticket = env::issue(agent_at(taker), OP_LOAD, addr);
+    wait_event(EV_DATA, holder, addr, start, "unexpected P", sent);
+    while (now <= sent + 64'(hops(0, holder, mem))) @(posedge clk_i);
+    inject_data_q[mem].push_back(data_msg(addr, 3, 1'b1, 1'b0, taker, taker));
+    wait_ticket(ticket);
+    quiesce();
+    if (extra_prio[addr] != 0) env::fail("unexpected P: the planted P stayed apart");
+    expect_error(taker, ERR_UNEXPECTED_MESSAGE, addr, 1'b0, "second P");
+    serve_after(taker, "second P");
     errors_end();
   endtask
 
@@ -489,6 +518,7 @@
     int unsigned stop = env::next_agent(holder, 0);
     line_addr_t addr = err_line(0, 0, 60, 1);
     int unsigned ticket;
+    longint unsigned sent;
     need_agents(2);
     if (hops(0, hold, stop) >= hops(0, hold, 32'(CFG.MEM_STOP_ID[0]))) begin
       env::fail("unexpected dirty: two agents must follow the holding memory stop on ring 0");
@@ -501,7 +531,7 @@
     filler_start(1'b1);
     hold_stop = int'(hold);
     ticket = env::issue(agent_at(stop), OP_LOAD, addr);
-    wait_event(EV_REQ, stop, addr, "unexpected dirty");
+    wait_event(EV_REQ, stop, addr, 0, "unexpected dirty", sent);
     inject_data_q[hold].push_back(data_msg(addr, 2, 1'b0, 1'b1, stop, stop));
     wait_ticket(ticket);
     if (env::count_sends(holder, addr) != 0) begin
@@ -509,7 +539,7 @@
     end
     hold_release();
     quiesce();
-    expect_error(stop, ERR_UNEXPECTED_MESSAGE, addr, addr, 1'b0, "dirty without P");
+    expect_error(stop, ERR_UNEXPECTED_MESSAGE, addr, 1'b0, "dirty without P");
     serve_after(stop, "dirty without P");
     errors_end();
   endtask
@@ -549,7 +579,10 @@
   endtask
 
   // A probe of the line at the stop: another agent writes it, or with one
-  // agent the line's set fills until a probe has carried the added beats
+  // agent the line's set fills until a probe has carried the added beat. The
+  // broken answer completes the probe and the proper beats that follow are
+  // answers with no probe waiting. A store then makes the line's data defined
+  // again.
   task automatic probe_case(int unsigned stop, line_addr_t addr, op_e op, extra_slot_e slot,
                             probe_rsp_t beat, string what);
     result_t result;
@@ -565,6 +598,7 @@
     end else begin
       for (int unsigned way = 1; way <= 3 * CFG.WAYS; way++) begin
         run(agent_at(stop), op, env::same_set(addr, way), result);
+        quiesce();
         if (l1_extra_answer[stop].size() == 0) break;
       end
     end
@@ -574,8 +608,11 @@
     if (agents > 1 && probed != addr) begin
       env::fail($sformatf("%s: the added beat went with a probe of line %h", what, probed));
     end
-    expect_error(stop, ERR_L1_PROTOCOL, probed, probed, 1'b0, what);
-    if (agents == 1) run(agent_at(stop), OP_LOAD, probed, result);
+    expect_error(stop, ERR_L1_PROTOCOL, probed, 1'b0, what);
+    run(agent_at(stop), OP_STORE, probed, result);
+    run(agent_at(stop), OP_EVICT, probed, result);
+    run(agent_at(stop), OP_LOAD, probed, result);
+    quiesce();
     serve_after(stop, what);
   endtask
 
@@ -589,7 +626,7 @@
     irq_expected = MaxStops'(1) << stop;
     wait_extra_beats(stop, "answer without a probe");
     quiesce();
-    expect_error(stop, ERR_L1_PROTOCOL, '0, '0, 1'b0, "answer without a probe");
+    expect_error(stop, ERR_L1_PROTOCOL, '0, 1'b0, "answer without a probe");
     serve_after(stop, "answer without a probe");
 
     irq_expected = '0;
@@ -597,7 +634,7 @@
     l1_extra_answer[stop].push_back(answer_beat(1'b1, 1'b1, 1'b0));
     wait_extra_beats(stop, "masked answer without a probe");
     quiesce();
-    expect_error(stop, ERR_L1_PROTOCOL, '0, '0, 1'b1, "masked answer without a probe");
+    expect_error(stop, ERR_L1_PROTOCOL, '0, 1'b1, "masked answer without a probe");
 
     // First beat with dirty equal to last, ahead of a clean and a dirty answer
     probe_case(stop, err_line(0, 0, 70, 1), OP_LOAD, EXTRA_BEFORE_FIRST, answer_beat(1'b1, 1'b0,
@@ -625,7 +662,7 @@
     foreach (beats[index]) l1_extra_wb[stop].push_back(beats[index]);
     wait_extra_beats(stop, what);
     quiesce();
-    expect_error(stop, ERR_L1_PROTOCOL, addr, other, 1'b0, what);
+    expect_error(stop, ERR_L1_PROTOCOL, beats[beats.size() - 1].addr, 1'b0, what);
     run(agent_at(stop), OP_EVICT, addr, result);
     run(agent_at(stop), OP_LOAD, addr, result);
     if (other != addr) begin
@@ -654,7 +691,6 @@
     beats.push_back(wb_beat(addr, 1'b0));
     writeback_case(stop, addr, addr, beats, "second writeback beat without last");
 
-    // Which line the capture holds is not specified: either is accepted
     addr  = err_line(0, 1, 82, 0);
     other = err_line(0, 1, 83, 3);
     beats.delete();
