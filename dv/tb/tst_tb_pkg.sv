@@ -568,21 +568,23 @@ package tst_tb_pkg;
       planted_sends.push_back(sent);
     endfunction
 
-    // A stop has dropped every planted token of a line, as the test has seen
-    static function void drop_extra_tokens(int unsigned stop, line_addr_t addr);
+    // A stop has dropped every planted token of a line, as the test has seen,
+    // and holds what is left
+    static function void drop_extra_tokens(int unsigned stop, line_addr_t addr, int left);
       int extra = extra_tokens.exists(addr) ? int'(extra_tokens[addr]) : 0;
       int held = mon_hold(stop, addr);
-      if (held != int'(TokensPerLine) + extra) begin
+      if (held != left + extra) begin
         fail($sformatf(
-             "stop %0d holds %0d tokens of line %h where it should have dropped %0d of them",
+             "stop %0d holds %0d tokens of line %h where it should have dropped %0d and kept %0d",
              stop,
              held,
              addr,
-             extra
+             extra,
+             left
              ));
         return;
       end
-      mon_tokens[key(stop, addr)] = TokensPerLine;
+      mon_tokens[key(stop, addr)] = left;
       extra_tokens.delete(addr);
     endfunction
 

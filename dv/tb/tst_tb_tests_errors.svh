@@ -358,7 +358,7 @@
     inject_data_q[from].push_back(data_msg(addr, 3, 1'b1, 1'b0, holder, holder));
     quiesce();
     expect_error(holder, ERR_PRIO_RETURN, addr, 1'b0, "P to a holder without a miss");
-    env::drop_extra_tokens(holder, addr);
+    env::drop_extra_tokens(holder, addr, TokensPerLine);
     prove_line(holder, addr, "P to a holder");
     serve_after(holder, "P to a holder");
 
@@ -395,7 +395,7 @@
       wait_ticket(ticket);
       quiesce();
       expect_error(stop, ERR_MERGE_OVERFLOW, addr, 1'b0, what);
-      env::drop_extra_tokens(stop, addr);
+      env::drop_extra_tokens(stop, addr, TokensPerLine);
       prove_line(stop, addr, what);
       serve_after(stop, what);
     end
@@ -420,7 +420,7 @@
     wait_ticket(ticket);
     quiesce();
     expect_error(stop, ERR_MERGE_OVERFLOW, addr, 1'b0, "early tokens");
-    env::drop_extra_tokens(stop, addr);
+    env::drop_extra_tokens(stop, addr, TokensPerLine);
     prove_line(stop, addr, "early tokens");
     serve_after(stop, "early tokens");
     errors_end();
@@ -445,7 +445,7 @@
       else inject_tok_q[from].push_back(token_msg(addr, 4, 1'b0, home, home));
       quiesce();
       expect_error(stop, ERR_MERGE_OVERFLOW, addr, 1'b0, what);
-      env::drop_extra_tokens(stop, addr);
+      env::drop_extra_tokens(stop, addr, TokensPerLine);
       prove_line(stop, addr, what);
       serve_after(stop, what);
     end
