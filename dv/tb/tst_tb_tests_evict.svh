@@ -177,3 +177,82 @@
       test_ran = 1'b1;
     end
   end
+
+  // A return offer kept waiting by snoop answers
+  //
+  // Stop 0 holds a line with P and all 16 tokens, seven more lines of its set
+  // and 36 lines of other sets on the same ring. Stops 1 and 3 store to the 36
+  // lines, and after a delay stop 0 misses on an eighth line of the set. Its
+  // snoop pipeline then answers a request in most cycles, so the return offer
+  // of the victim waits behind those answers. Stop 4 reads or writes the victim
+  // line at an offset after the miss, which makes the line busy while the
+  // offer waits, and the victim entry answers it. The delay and the offset are
+  // swept because the offer has to fall into the densest part of the stream.
+  // Whatever the order, stop 4 ends up with the line.
+  task automatic test_evict_return_wait();
+    int unsigned holder = 0;
+    int unsigned asker = 4;
+    int unsigned storers[2] = '{1, 3};
+    int unsigned next_line = 0;
+    string waited = "evict return offer waited for a busy line";
+    string dropped = "evict return offer dropped after a claim";
+    need_agents(4);
+    for (int unsigned round = 0; round < 48; round++) begin
+      int unsigned delay = 12 + (round / 2) % 12;
+      int unsigned offset = 2 * (round / 24);
+      bit write = round % 2 != 0;
+      line_addr_t addr = proto_line(round % 2, 700 + round);
+      line_addr_t streamed[$];
+      result_t result;
+
+      // Stop 0 holds the line, the rest of its set and the streamed lines
+      own_line(holder, addr, 1'b0);
+      for (int unsigned way = 1; way < CFG.WAYS; way++) begin
+        void'(env::issue(agent_at(holder), OP_LOAD, env::same_set(addr, way)));
+      end
+      while (streamed.size() < 36) begin
+        line_addr_t line = env::line_at(0, next_line % 2, 12000 + next_line);
+        next_line++;
+        if (line % CFG.SETS == addr % CFG.SETS) continue;
+        void'(env::issue(agent_at(holder), OP_STORE, line));
+        streamed.push_back(line);
+      end
+      wait_all();
+      quiesce();
+
+      // The stores, the miss that evicts the line, and stop 4's access
+      foreach (streamed[index]) begin
+        void'(env::issue(agent_at(storers[index % 2]), OP_STORE, streamed[index]));
+      end
+      cycles(delay);
+      void'(env::issue(agent_at(holder), OP_LOAD, env::same_set(addr, CFG.WAYS)));
+      cycles(offset);
+      void'(env::issue(agent_at(asker), write ? OP_STORE : OP_LOAD, addr));
+      wait_all_for(addr);
+      quiesce();
+      predict_none(addr);
+      env::pred_set(asker, addr, 16, 1'b1);
+      env::check_pred(addr, "evict return wait");
+      $display("evict return wait, delay %0d, offset %0d, %s: %0d offers dropped so far", delay,
+               offset, write ? "write" : "read",
+               cover_count.exists(dropped) ? cover_count[dropped] : 0);
+
+      // Stop 4 takes the rest of the set, so the next round finds it empty
+      for (int unsigned way = 1; way <= CFG.WAYS; way++) begin
+        void'(env::issue(agent_at(asker), OP_STORE, env::same_set(addr, way)));
+      end
+      wait_all();
+      quiesce();
+    end
+    if (!cover_count.exists(waited)) env::fail($sformatf("evict return wait: no \"%s\"", waited));
+    if (!cover_count.exists(dropped)) env::fail($sformatf("evict return wait: no \"%s\"", dropped));
+  endtask
+
+  initial begin
+    wait (test_go);
+    if (test_name == "evict_return_wait") begin
+      test_matched = 1'b1;
+      test_evict_return_wait();
+      test_ran = 1'b1;
+    end
+  end
