@@ -60,6 +60,15 @@ def discover(only):
     return found
 
 
+def repeated_names(directories):
+    """Keys of tests listed twice, which would share one log and count twice."""
+    repeated = []
+    for tests in directories.values():
+        names = [test.name for test in tests]
+        repeated += sorted({test.key for test in tests if names.count(test.name) > 1})
+    return repeated
+
+
 def read_known_issues(path):
     known = {}
     if path.exists():
@@ -266,6 +275,9 @@ def main():
                 cores.notify_all()
 
     results = []
+    for key in repeated_names(directories):
+        results.append(("tests.list", key, False))
+        print(f"FAIL  {key}: listed twice", flush=True)
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as build_pool, \
             concurrent.futures.ThreadPoolExecutor(args.jobs) as test_pool:
         pending = {build_pool.submit(build, sim, d): ("build", sim, d) for sim, d in compiles}
