@@ -1,4 +1,4 @@
-// Full-size agents at stops 0, 4, 8 and 12, memory stops 7 and 15, one ring
+// Full-size agents at stops 0, 1, 3 and 4, memory stops 7 and 15, one ring
 package tst_tb_cfg_pkg;
 
   function automatic tst_pkg::tst_cfg_t build_cfg();
@@ -9,6 +9,6 @@ package tst_tb_cfg_pkg;
 
   localparam tst_pkg::tst_cfg_t Cfg = build_cfg();
 
-  localparam logic [15:0] AgentMask = 16'b0001_0001_0001_0001;
+  localparam logic [15:0] AgentMask = 16'b0000_0000_0001_1011;
 
 endpackage
