@@ -363,9 +363,10 @@
   //
   // Stop 1 holds P and 15 tokens, stop 0 one token and a shared L1 copy. Stop
   // 0 stores (an upgrade) while stop 3, or stop 1 itself, stores -4 to 12
-  // cycles later. Whenever a probe collected stop 0's copy before the upgrade's
-  // answer, the answer must carry data; otherwise it is one dataless beat. Both
-  // stores are performed, and every agent then reads the later one.
+  // cycles later, with the L1s on fixed timing and then with random delays.
+  // Whenever a probe collected stop 0's copy before the upgrade's answer, the
+  // answer must carry data; otherwise it is one dataless beat. Both stores
+  // are performed, and every agent then reads the later one.
   // ---------------------------------------------------------------------------
   task automatic test_upgrade_vs_probe();
     int unsigned upgrader = 0;
@@ -373,12 +374,25 @@
     int unsigned with_data = 0;
     int unsigned dataless = 0;
     need_agents(4);
-    for (int unsigned sweep = 0; sweep < 2; sweep++) begin
-      int unsigned rival = sweep == 0 ? 3 : holder;
+    for (int unsigned sweep = 0; sweep < 4; sweep++) begin
+      int unsigned rival = sweep % 2 == 0 ? 3 : holder;
+      string timing = "";
+
+      // The second pair of sweeps delays probe answers and stores at random
+      if (sweep >= 2) begin
+        timing = ", L1 delays";
+        fixed_timing = 1'b0;
+        knob_probe_delay = 50;
+        probe_delay_max = 16;
+        knob_probe_rsp_gap = 20;
+        knob_store_delay = 30;
+        knob_rsp_stall = 20;
+      end
       for (int offset = -4; offset <= 12; offset++) begin
-        line_addr_t addr = env::line_at(int'(offset + 4) % CFG.RING_COUNT, sweep,
+        line_addr_t addr = env::line_at(int'(offset + 4) % CFG.RING_COUNT, sweep % 2,
                                         6200 + 20 * sweep + offset + 4);
-        string what = $sformatf("upgrade against stop %0d's store, offset %0d", rival, offset);
+        string what = $sformatf("upgrade against stop %0d's store%s, offset %0d", rival, timing,
+                                offset);
         int unsigned stores;
         int unsigned upgrade_ticket;
         int unsigned rival_ticket;
@@ -452,6 +466,9 @@
         quiesce();
       end
     end
+    fixed_timing = 1'b1;
+    knob_probe_delay = 0;
+    env::set_backpressure(0);
     $display("upgrade against a store: %0d answers with data, %0d dataless", with_data, dataless);
     if (with_data == 0 || dataless == 0) begin
       env::fail("upgrade against a store: the sweep did not reach both outcomes");
