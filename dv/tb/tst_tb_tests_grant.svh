@@ -481,7 +481,8 @@
   // Stop 0's L1 keeps core_rsp_ready low for hundreds of cycles with a store
   // hit (line A1) answered and a read miss (line A2, from stop 1) behind it.
   // Stop 4 stores to both lines, and stops 1 and 3 read and write eight other
-  // lines on both rings that stop 0 holds, half of them with an L1 copy. The other lines'
+  // lines on both rings that stop 0 holds, half of them with an L1 copy. In
+  // the last round the other lines are asked for 100 cycles before A1 and A2. The other lines'
   // operations must complete while the response waits. A1 and A2 keep their
   // tokens at stop 0 until the response is taken and the L1 has answered a
   // probe, and everything completes once ready rises.
@@ -492,8 +493,9 @@
     int unsigned writer = 4;
     int unsigned others[2] = '{1, 3};
     need_agents(4);
-    for (int unsigned round = 0; round < 2; round++) begin
-      int unsigned hold = round == 0 ? 300 : 600;
+    for (int unsigned round = 0; round < 3; round++) begin
+      int unsigned hold = round == 1 ? 600 : 300;
+      bit others_first = round == 2;
       int unsigned ring = round % CFG.RING_COUNT;
       line_addr_t hit_line = env::line_at(ring, 0, 6300 + 16 * round);
       line_addr_t miss_line = env::line_at(ring, 1, 6301 + 16 * round);
@@ -507,7 +509,8 @@
       longint unsigned start;
       longint unsigned ready_cycle;
       result_t result;
-      string what = $sformatf("response held %0d cycles", hold);
+      string what = $sformatf("response held %0d cycles%s", hold,
+                              others_first ? ", other lines first" : "");
 
       // Stop 0 owns A1 and the other lines, stop 1 owns A2
       own_line(owner, hit_line, 1'b0);
@@ -530,11 +533,18 @@
         env::fail($sformatf("%s: the read miss got no token", what));
       end
       cycles(10);
-      hit_rival = env::issue(agent_at(writer), OP_STORE, hit_line);
-      miss_rival = env::issue(agent_at(writer), OP_STORE, miss_line);
+      if (!others_first) begin
+        hit_rival  = env::issue(agent_at(writer), OP_STORE, hit_line);
+        miss_rival = env::issue(agent_at(writer), OP_STORE, miss_line);
+      end
       for (int unsigned index = 0; index < 8; index++) begin
         other_ticket[index] = env::issue(agent_at(others[index%2]),
                                          index % 3 == 0 ? OP_LOAD : OP_STORE, other[index]);
+      end
+      if (others_first) begin
+        cycles(100);
+        hit_rival  = env::issue(agent_at(writer), OP_STORE, hit_line);
+        miss_rival = env::issue(agent_at(writer), OP_STORE, miss_line);
       end
 
       // Other lines complete while the response waits
