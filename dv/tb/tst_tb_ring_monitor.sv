@@ -38,6 +38,32 @@ module tst_tb_ring_monitor #(
     return touched.exists(addr);
   endfunction
 
+  // Messages a test places from a memory stop on a planted line
+  function automatic bit planted_send(int unsigned stop, line_addr_t addr);
+    return planted.exists(addr) && stop_kind(stop) == STOP_MEM;
+  endfunction
+
+  function automatic int extra_of(line_addr_t addr);
+    return extra_tokens.exists(addr) ? int'(extra_tokens[addr]) : 0;
+  endfunction
+
+  // A message a memory stop planted in an earlier cycle: it adds to the line
+  // and leaves nothing at the stop
+  function automatic bit take_planted(int unsigned stop, int unsigned ring, bit data,
+                                      line_addr_t addr, int tokens, bit prio);
+    foreach (planted_sends[index]) begin
+      if (planted_sends[index].cycle < now && planted_sends[index].stop == stop &&
+          planted_sends[index].ring == ring && planted_sends[index].data == data &&
+          planted_sends[index].addr == addr) begin
+        planted_sends.delete(index);
+        extra_tokens[addr] = 32'(extra_of(addr) + tokens);
+        extra_prio[addr] = (extra_prio.exists(addr) ? extra_prio[addr] : 0) + 32'(prio);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function automatic bit stop_ok(int unsigned stop);
     return stop < Stops;
   endfunction
@@ -70,6 +96,24 @@ module tst_tb_ring_monitor #(
     return in_msg.valid && out_msg.valid && in_msg.addr == out_msg.addr &&
         in_msg.fdest == out_msg.fdest && in_msg.prio == out_msg.prio &&
         in_msg.data == out_msg.data &&
+        (out_msg.tokens == in_msg.tokens || out_msg.tokens + 1 == in_msg.tokens);
+  endfunction
+
+  // A message at its fdest that went on as a return, perhaps one token lighter. The stop
+  // rewrites both dest and fdest, so tok_derived and data_derived do not match it.
+  function automatic bit tok_returned(int unsigned stop, ring_tok_t in_msg, ring_tok_t out_msg);
+    int unsigned home = home_stop(in_msg.addr);
+    return in_msg.valid && out_msg.valid && in_msg.addr == out_msg.addr &&
+        32'(in_msg.fdest) == stop && 32'(in_msg.dest) != home && 32'(out_msg.dest) == home &&
+        32'(out_msg.fdest) == home &&
+        (out_msg.tokens == in_msg.tokens || out_msg.tokens + 1 == in_msg.tokens);
+  endfunction
+
+  function automatic bit data_returned(int unsigned stop, ring_data_t in_msg, ring_data_t out_msg);
+    int unsigned home = home_stop(in_msg.addr);
+    return in_msg.valid && out_msg.valid && in_msg.addr == out_msg.addr &&
+        32'(in_msg.fdest) == stop && 32'(in_msg.dest) != home && 32'(out_msg.dest) == home &&
+        32'(out_msg.fdest) == home && in_msg.prio == out_msg.prio && in_msg.data == out_msg.data &&
         (out_msg.tokens == in_msg.tokens || out_msg.tokens + 1 == in_msg.tokens);
   endfunction
 
@@ -122,7 +166,7 @@ module tst_tb_ring_monitor #(
   endfunction
 
   function automatic void check_tok(int unsigned stop, int unsigned ring, ring_tok_t msg);
-    if (poison.exists(msg.addr)) return;
+    if (poison.exists(msg.addr) || planted_send(stop, msg.addr)) return;
     if (msg.tokens == 0 || msg.tokens >= 5'(TokensPerLine) || msg.prio) begin
       env::fail($sformatf(
                 "stop %0d ring %0d: malformed token message, line %h tokens %0d P %0d",
@@ -137,7 +181,7 @@ module tst_tb_ring_monitor #(
   endfunction
 
   function automatic void check_data(int unsigned stop, int unsigned ring, ring_data_t msg);
-    if (poison.exists(msg.addr)) return;
+    if (poison.exists(msg.addr) || planted_send(stop, msg.addr)) return;
     if (msg.tokens > 5'(TokensPerLine) || msg.tokens == 0 || msg.dirty && !msg.prio ||
         msg.tokens == 5'(TokensPerLine) && !msg.prio) begin
       env::fail($sformatf(
@@ -185,7 +229,8 @@ module tst_tb_ring_monitor #(
         end
       end
       default: begin
-        if (held < 0 || held > int'(TokensPerLine) || prio && held == 0) begin
+        if (held < 0 || held > int'(TokensPerLine) + extra_of(addr) ||
+            prio && held == 0 && !(extra_prio.exists(addr) && extra_prio[addr] != 0)) begin
           env::fail($sformatf("stop %0d holds %0d tokens (P %0d) of line %h", stop, held, prio, addr
                     ));
         end
@@ -212,7 +257,8 @@ module tst_tb_ring_monitor #(
           end
         end
       end
-      if (total != int'(TokensPerLine) || prios != 1) begin
+      if (total != int'(TokensPerLine) + extra_of(addr) ||
+          prios != 1 + (extra_prio.exists(addr) ? int'(extra_prio[addr]) : 0)) begin
         env::fail($sformatf("line %h: %0d tokens and %0d P in the system", addr, total, prios));
       end
     end
@@ -255,6 +301,14 @@ module tst_tb_ring_monitor #(
       if (delta == 0 && prio_delta == 0) continue;
       held = env::mon_hold(stop, addr) + delta;
       prio = int'(env::mon_prio(stop, addr)) + prio_delta;
+
+      // A planted second P is dropped where it meets the first
+      if (prio == 2 && stop_kind(stop) == STOP_AGENT && extra_prio.exists(addr) &&
+          extra_prio[addr] != 0) begin
+        prio = 1;
+        extra_prio[addr]--;
+        env::count_cover("planted P dropped");
+      end
       if (prio < 0 || prio > 1) begin
         env::fail($sformatf("stop %0d: P count %0d for line %h", stop, prio, addr));
       end
@@ -270,7 +324,7 @@ module tst_tb_ring_monitor #(
 
   function automatic void cover_send(int unsigned stop, bit data, line_addr_t addr, int tokens,
                                      bit prio, bit store_pending, stop_id_t dest, stop_id_t fdest);
-    if (poison.exists(addr)) return;
+    if (poison.exists(addr) || planted_send(stop, addr)) return;
     if (stop_kind(stop) == STOP_MEM) begin
       env::count_cover("memory answer");
       if (dest != fdest) env::count_cover("memory answer widened by a later request");
@@ -299,6 +353,8 @@ module tst_tb_ring_monitor #(
     ring_tok_t tok_out = tok_link_i[stop][ring];
     ring_data_t data_out = data_link_i[stop][ring];
     bit req_forwarded = same_req(req_in, req_out);
+    bit tok_back = tok_returned(stop, tok_in, tok_out);
+    bit data_back = data_returned(stop, data_in, data_out);
 
     if (stop_kind(stop) == STOP_PASS) begin
       if (req_in.valid != req_out.valid || req_in.valid && !req_forwarded || !same_tok(
@@ -345,11 +401,24 @@ module tst_tb_ring_monitor #(
     // New or changed token and data messages
     if (tok_out.valid && !same_tok(tok_in, tok_out)) begin
       check_tok(stop, ring, tok_out);
-      if (tok_derived(tok_in, tok_out) && tok_out.tokens != tok_in.tokens)
+      if ((tok_derived(tok_in, tok_out) || tok_back) && tok_out.tokens != tok_in.tokens)
         env::count_cover("copy take");
-      if (tok_derived(tok_in, tok_out) && tok_out.dest != tok_in.dest)
+      if (tok_back) begin
         env::count_cover("return formed");
-      if (!tok_derived(tok_in, tok_out)) begin
+        if (tok_out.prio || tok_out.store_pending) begin
+          env::fail($sformatf(
+                    "stop %0d ring %0d: token return for line %h formed with P %0d store-pending %0d",
+                    stop,
+                    ring,
+                    tok_out.addr,
+                    tok_out.prio,
+                    tok_out.store_pending
+                    ));
+        end
+        env::log_event(stop, ring, EV_TOK, tok_out.addr, REQ_GETS, int'(tok_out.tokens),
+                       tok_out.prio, 1'b0, tok_out.store_pending, 32'(tok_out.dest),
+                       32'(tok_out.fdest));
+      end else if (!tok_derived(tok_in, tok_out)) begin
         cover_send(stop, 1'b0, tok_out.addr, int'(tok_out.tokens), tok_out.prio,
                    tok_out.store_pending, tok_out.dest, tok_out.fdest);
         env::log_event(stop, ring, EV_TOK, tok_out.addr, REQ_GETS, int'(tok_out.tokens),
@@ -360,12 +429,26 @@ module tst_tb_ring_monitor #(
     end
     if (data_out.valid && !same_data(data_in, data_out)) begin
       check_data(stop, ring, data_out);
-      if (data_derived(data_in, data_out) && data_out.tokens != data_in.tokens) begin
+      if ((data_derived(data_in, data_out) || data_back) && data_out.tokens != data_in.tokens) begin
         env::count_cover("copy take");
       end
-      if (data_derived(data_in, data_out) && data_out.dest != data_in.dest)
+      if (data_back) begin
         env::count_cover("return formed");
-      if (!data_derived(data_in, data_out)) begin
+        env::count_cover("return formed from a data message");
+        if (data_out.prio || data_out.store_pending) begin
+          env::fail($sformatf(
+                    "stop %0d ring %0d: data return for line %h formed with P %0d store-pending %0d",
+                    stop,
+                    ring,
+                    data_out.addr,
+                    data_out.prio,
+                    data_out.store_pending
+                    ));
+        end
+        env::log_event(stop, ring, EV_DATA, data_out.addr, REQ_GETS, int'(data_out.tokens),
+                       data_out.prio, data_out.dirty, data_out.store_pending, 32'(data_out.dest),
+                       32'(data_out.fdest));
+      end else if (!data_derived(data_in, data_out)) begin
         cover_send(stop, 1'b1, data_out.addr, int'(data_out.tokens), data_out.prio,
                    data_out.store_pending, data_out.dest, data_out.fdest);
         env::log_event(stop, ring, EV_DATA, data_out.addr, REQ_GETS, int'(data_out.tokens),
@@ -382,6 +465,17 @@ module tst_tb_ring_monitor #(
       env::count_cover("home slot reserved");
     end
 
+    // Planted messages leave nothing at their memory stop
+    if (stop_kind(stop) == STOP_MEM && tok_out.valid && !same_tok(tok_in, tok_out) &&
+        !poison.exists(tok_out.addr) &&
+        take_planted(stop, ring, 1'b0, tok_out.addr, int'(tok_out.tokens), tok_out.prio)) begin
+      tok_out.valid = 1'b0;
+    end
+    if (stop_kind(stop) == STOP_MEM && data_out.valid && !same_data(data_in, data_out) &&
+        !poison.exists(data_out.addr) &&
+        take_planted(stop, ring, 1'b1, data_out.addr, int'(data_out.tokens), data_out.prio)) begin
+      data_out.valid = 1'b0;
+    end
     account(stop, ring, tok_in, data_in, tok_out, data_out);
   endfunction
 
