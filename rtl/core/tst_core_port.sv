@@ -77,6 +77,8 @@ module tst_core_port #(
   output logic                      beat_valid_o,
   output tst_pkg::data_beat_write_t beat_o,
   input  logic                      beat_ready_i,
+  output logic                      forward_valid_o,
+  output tst_pkg::data_beat_write_t forward_o,
 
   // probe service, indexed by tst_pkg::prober_e
   input  logic                   [tst_pkg::Probers-1:0] probe_req_valid_i,
@@ -333,6 +335,11 @@ module tst_core_port #(
   assign beat_o = take_wb_beat ? wb_beat : probe_beat;
   assign probe_beat_ready = beat_ready_i && !take_wb_beat;
   assign wb_beat_ready = beat_ready_i && take_wb_beat;
+
+  // A probe beat that waits for the port is also shown to snoop reads, because
+  // a snoop engine may read the line once the answer is in
+  assign forward_valid_o = probe_beat_valid;
+  assign forward_o = probe_beat;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -4,6 +4,8 @@
 // arbitrated and issued in the cycle it is presented, the RAM answers in the
 // next cycle and the data leaves from a register one cycle later. A victim
 // capture reads its line the same way and writes it into the victim buffer.
+// A snoop read of the line whose probe beat still waits for its write takes
+// that beat instead of the RAM's half.
 module tst_data_array #(
   parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
   parameter type data_snoop_read_t = tst_pkg::data_snoop_read_t,
@@ -32,6 +34,8 @@ module tst_data_array #(
   input  logic                                        beat_valid_i,
   input  data_beat_write_t                            beat_i,
   output logic                                        beat_ready_o,
+  input  logic                                        forward_valid_i,
+  input  data_beat_write_t                            forward_i,
   input  logic                                        capture_valid_i,
   input  victim_capture_t                             capture_i,
   output logic                                        capture_ready_o,
@@ -202,6 +206,35 @@ module tst_data_array #(
     end
   end
 
+  // Probe beat forward. A snoop read beats a write in its bank, so the waiting
+  // beat cannot land in the cycle of the read and is laid over its result.
+  logic                [Rings-1:0] forward_hit;
+  logic                [Rings-1:0] forward_hit_q;
+  logic                            forward_half_q;
+  tst_pkg::beat_data_t             forward_data_q;
+
+  always_comb begin
+    for (int unsigned ring = 0; ring < Rings; ring++) begin
+      forward_hit[ring] = snoop_array[ring] && forward_valid_i &&
+          (snoop_rd_i[ring].addr == forward_i.addr) && (snoop_rd_i[ring].way == forward_i.way);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      forward_hit_q <= '0;
+    end else begin
+      forward_hit_q <= forward_hit;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (forward_hit != '0) begin
+      forward_half_q <= forward_i.beat;
+      forward_data_q <= forward_i.data;
+    end
+  end
+
   // Victim buffer
   tst_pkg::line_data_t  [Rings-1:0] victim_data;
   tst_pkg::victim_idx_t [Rings-1:0] victim_read_idx;
@@ -238,6 +271,11 @@ module tst_data_array #(
         snoop_data_q[ring] <= victim_data[ring];
       end else if (snoop_array_q[ring]) begin
         snoop_data_q[ring] <= bank_data[snoop_bank_q[ring]];
+        for (int unsigned half = 0; half < tst_pkg::BeatsPerLine; half++) begin
+          if (forward_hit_q[ring] && (forward_half_q == 1'(half))) begin
+            snoop_data_q[ring][half*tst_pkg::BeatBits+:tst_pkg::BeatBits] <= forward_data_q;
+          end
+        end
       end
     end
     if (core_q) begin
@@ -325,6 +363,16 @@ module tst_data_array #(
       else $error("tst_data_array: ring %0d read a line of the other ring", ring);
     end
   end
+
+  a_one_forward :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(forward_hit))
+  else $error("tst_data_array: two snoop reads took the probe beat");
+
+  a_forward_not_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (forward_hit != '0) |-> !beat_ready_o ||
+    !beat_valid_i || (beat_i.addr != forward_i.addr) || (beat_i.way != forward_i.way) ||
+    (beat_i.beat != forward_i.beat))
+  else $error("tst_data_array: probe beat written in the cycle of its forward");
 
   a_one_bank_per_port :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(

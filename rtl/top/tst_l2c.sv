@@ -140,6 +140,8 @@ module tst_l2c #(
   logic           beat_valid;
   data_beat_write_t beat;
   logic           beat_ready;
+  logic           forward_valid;
+  data_beat_write_t forward;
   logic           fill_valid;
   data_fill_t     fill;
   logic           fill_ready;
@@ -365,6 +367,8 @@ module tst_l2c #(
     .beat_valid_i     (beat_valid),
     .beat_i           (beat),
     .beat_ready_o     (beat_ready),
+    .forward_valid_i  (forward_valid),
+    .forward_i        (forward),
     .capture_valid_i  (capture_valid),
     .capture_i        (capture),
     .capture_ready_o  (capture_ready),
@@ -490,6 +494,8 @@ module tst_l2c #(
     .beat_valid_o     (beat_valid),
     .beat_o           (beat),
     .beat_ready_i     (beat_ready),
+    .forward_valid_o  (forward_valid),
+    .forward_o        (forward),
     .probe_req_valid_i(probe_req_valid),
     .probe_req_i      (probe_req),
     .probe_req_ready_o(probe_req_ready),

@@ -75,6 +75,8 @@ module tb;
   logic beat_valid_o;
   data_beat_write_t beat_o;
   logic beat_ready_i;
+  logic forward_valid_o;
+  data_beat_write_t forward_o;
   logic [Probers-1:0] probe_req_valid_i;
   probe_req_t [Probers-1:0] probe_req_i;
   logic [Probers-1:0] probe_req_ready_o;
@@ -142,6 +144,8 @@ module tb;
     .beat_valid_o     (beat_valid_o),
     .beat_o           (beat_o),
     .beat_ready_i     (beat_ready_i),
+    .forward_valid_o  (forward_valid_o),
+    .forward_o        (forward_o),
     .probe_req_valid_i(probe_req_valid_i),
     .probe_req_i      (probe_req_i),
     .probe_req_ready_o(probe_req_ready_o),

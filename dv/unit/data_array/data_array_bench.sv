@@ -66,6 +66,7 @@ module data_array_bench #(
   logic                         beat_valid;
   data_beat_write_t             beat;
   logic                         beat_ready;
+  logic                         forward_valid;
   logic                         capture_valid;
   victim_capture_t              capture;
   logic                         capture_ready;
@@ -93,6 +94,8 @@ module data_array_bench #(
     .beat_valid_i     (beat_valid),
     .beat_i           (beat),
     .beat_ready_o     (beat_ready),
+    .forward_valid_i  (forward_valid),
+    .forward_i        (beat),
     .capture_valid_i  (capture_valid),
     .capture_i        (capture),
     .capture_ready_o  (capture_ready),
@@ -129,6 +132,7 @@ module data_array_bench #(
   logic           [Ports-1:0] taken;
   int unsigned                checked_reads;
   int unsigned                checked_victim_reads;
+  int unsigned                forwarded_reads;
   int unsigned                conflicts;
 
   // Helpers
@@ -222,6 +226,7 @@ module data_array_bench #(
     load = '0;
     beat_valid = 1'b0;
     beat = '0;
+    forward_valid = 1'b0;
     capture_valid = 1'b0;
     capture = '0;
     taken = '0;
@@ -375,6 +380,13 @@ module data_array_bench #(
       snoop_pipe[ring][0] = '0;
       if (snoop_rd[ring].valid && (snoop_rd[ring].src == SRC_ARRAY)) begin
         snoop_pipe[ring][0] = gold_read(snoop_rd[ring].addr, snoop_rd[ring].way);
+        // A waiting probe beat is read as if it were written
+        if (forward_valid && beat_valid && (beat.addr == snoop_rd[ring].addr) &&
+            (beat.way == snoop_rd[ring].way)) begin
+          snoop_pipe[ring][0].data[beat.beat*BeatBits+:BeatBits] = beat.data;
+          snoop_pipe[ring][0].known[beat.beat] = 1'b1;
+          forwarded_reads++;
+        end
       end
       if (snoop_rd[ring].valid && (snoop_rd[ring].src == SRC_VICTIM)) begin
         snoop_pipe[ring][0].valid = 1'b1;
@@ -429,6 +441,7 @@ module data_array_bench #(
     #2;
     fill_valid = fill_valid && !taken[Fill];
     beat_valid = beat_valid && !taken[Beat];
+    forward_valid = forward_valid && beat_valid;
     capture_valid = capture_valid && !taken[Capture];
     load_valid = load_valid && !taken[Load];
     taken = '0;
@@ -458,6 +471,17 @@ module data_array_bench #(
       snoop_rd[1] = '0;
     end
 
+    // Some snoop reads meet the probe beat that waits at the port
+    if (forward_valid && chance(30)) begin
+      int unsigned ring;
+      ring = (CFG.RING_COUNT == 2) ? int'(beat.addr[0]) : 0;
+      snoop_rd[ring] = '0;
+      snoop_rd[ring].valid = 1'b1;
+      snoop_rd[ring].src = SRC_ARRAY;
+      snoop_rd[ring].addr = beat.addr;
+      snoop_rd[ring].way = beat.way;
+    end
+
     core_valid   = chance(pct_core);
     core_rd.addr = pick_addr(-1);
     core_rd.way  = way_idx_t'($urandom_range(Ways - 1));
@@ -474,6 +498,7 @@ module data_array_bench #(
       beat.way   = way_idx_t'($urandom_range(Ways - 1));
       beat.beat  = 1'($urandom);
       beat.data  = beat_data_t'(random_line());
+      forward_valid = chance(50);
     end
     if (!load_valid && chance(pct_port[Load])) begin
       load_valid = 1'b1;
@@ -679,6 +704,7 @@ module data_array_bench #(
     open_cycles = 0;
     checked_reads = 0;
     checked_victim_reads = 0;
+    forwarded_reads = 0;
     conflicts = 0;
     pct_snoop = 40;
     pct_victim_src = 25;
@@ -732,8 +758,12 @@ module data_array_bench #(
     if (checked_reads == 0 || checked_victim_reads == 0) begin
       fail("no reads were checked");
     end
-    $display("[%s] %0d cycles, %0d reads and %0d victim reads checked, %0d core conflicts", NAME,
-             cycle, checked_reads, checked_victim_reads, conflicts);
+    if (test == "random" && forwarded_reads == 0) begin
+      fail("no snoop read met a waiting probe beat");
+    end
+    $display(
+        "[%s] %0d cycles, %0d reads and %0d victim reads checked, %0d with a probe beat laid over, %0d core conflicts",
+        NAME, cycle, checked_reads, checked_victim_reads, forwarded_reads, conflicts);
     if (errors != 0) begin
       $fatal(1, "[%s] %0d errors", NAME, errors);
     end
