@@ -210,6 +210,11 @@ Channels
      - data array
      - ``data_beat_write_t``
      - valid/ready
+   * - probe beat forward
+     - core port
+     - data array
+     - ``data_beat_write_t``
+     - valid while a probe answer's beat waits for its write
    * - victim capture
      - evict
      - data array
@@ -384,10 +389,24 @@ their ready without the valid as well.
 
 The data array answers snoop reads, core reads and line loads two cycles after
 the request or grant, and signals a victim capture done two cycles after its
-grant. Its ports are closed in the first cycle after reset. Data reads see only
-accepted writes, so a snoop that needs data from a writeback still being
-accepted waits for the L1-present bit, which is cleared only after the data is
-in the array.
+grant. Its ports are closed in the first cycle after reset. Data reads see
+accepted writes and, for snoop reads, the probe beat forward described below.
+A snoop that needs data from a writeback still being accepted waits for the
+L1-present bit, which is cleared only after the data is in the array.
+
+A probe answer reaches its snoop engine before its data is in the array. The
+probe service gives a snoop engine its done pulse in the cycle after the
+handshake of the answer's last beat, and gives the MSHR file and the evict
+unit theirs only once the beats are written and the L1 bits are updated. The
+service takes the second beat only after the first is written, so at most one
+beat of the line is still missing, and the core port shows it on the probe
+beat forward until it is written. A snoop read of the same line and way lays
+that beat over the RAM's half. Because a snoop read wins its bank, the beat
+cannot be written in the cycle of the read. A snoop answer therefore never
+carries older data than the L1's dirty answer. A writeback of the line that is
+in the array but not yet in the tags is looked up in the cycle of the answer,
+which then counts as dirty, and an invalidation claims the writeback in that
+cycle.
 
 Local order, as the protocol chapter finally states it, adds three holds to
 the busy-line rule: the outbound queue injects nothing for a line that has a

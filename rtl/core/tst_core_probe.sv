@@ -3,7 +3,9 @@
 // queue order, each only once no response for its line is on its way to the
 // L1 and no writeback of the line is still short of the array. Answers come
 // back in the same order; dirty beats are written at the probe's way, the L1
-// bits are cleared or downgraded, and then the prober gets its done pulse.
+// bits are cleared or downgraded, and then the prober gets its done pulse. A
+// snoop engine gets its pulse in the cycle after the answer instead, because
+// the data array lays a beat that still waits for its write over its reads.
 module tst_core_probe #(
   // Kept for a uniform parameter list; no field is read here
   /* verilator lint_off UNUSEDPARAM */
@@ -70,6 +72,7 @@ module tst_core_probe #(
     logic answered;
     logic had_copy;
     logic dirty;
+    logic merged;
     logic stale;
   } probe_entry_t;
 
@@ -102,6 +105,10 @@ module tst_core_probe #(
   way_idx_t answer_way;
   logic finish;
   logic merged;
+  logic answer_final;
+  logic answer_had_copy;
+  logic answer_dirty;
+  logic early_done;
 
   function automatic logic in_window(probe_ptr_t first, probe_ptr_t last, probe_idx_t idx);
     probe_ptr_t offset;
@@ -168,6 +175,10 @@ module tst_core_probe #(
   logic [PROBE_ENTRIES-1:0] refilled;
   logic upd_shown_q;
 
+  function automatic logic snoop_prober(prober_idx_t prober);
+    return (prober == prober_idx_t'(PROBER_SNOOP0)) || (prober == prober_idx_t'(PROBER_SNOOP1));
+  endfunction
+
   function automatic logic refills(tag_fill_t fill, line_addr_t addr, way_idx_t way);
     return fill.valid && (fill.way == way) && (fill.addr[SetBits-1:0] == addr[SetBits-1:0]) &&
         (fill.addr != addr);
@@ -182,16 +193,27 @@ module tst_core_probe #(
     end
   end
 
+  // A writeback of the line that is in the array but not yet in the tags makes
+  // the answer dirty, and an invalidation claims it. Both happen when the answer
+  // is in, because a snoop engine is told then.
+  assign merge_addr_o = answer_addr;
+  assign answer_final = rsp_take && (second_beat_q ||
+      (answer_pending && (!probe_rsp_i.dirty || probe_rsp_i.last)));
+  assign answer_had_copy = (second_beat_q ? entry_q[answer_q[PtrBits-1:0]].had_copy :
+      probe_rsp_i.had_copy) || merge_match_i;
+  assign answer_dirty = second_beat_q || probe_rsp_i.dirty || merge_match_i;
+  assign early_done = snoop_prober(entry_q[answer_q[PtrBits-1:0]].prober);
+  assign claim_o = answer_final && merge_match_i &&
+      (entry_q[answer_q[PtrBits-1:0]].kind == PROBE_INVALIDATE);
+
   // Completion of the oldest entry: L1 bits, then the done pulse
-  assign merge_addr_o = head.addr;
-  assign merged = merge_match_i;
+  assign merged = head.merged;
   // An MSHR's probe writes no tag: the MSHR takes the answer into the tag
   // write of its fill, and its way may still hold the victim
   assign upd_valid_o = (count != 0) && head.answered &&
       (upd_shown_q || (!head.stale && (head.prober != prober_idx_t'(PROBER_MSHR))));
   assign upd_stale_o = head.stale;
   assign finish = (count != 0) && head.answered && (upd_valid_o ? upd_ready_i : 1'b1);
-  assign claim_o = finish && merged && (head.kind == PROBE_INVALIDATE);
 
   always_comb begin
     upd_o = '0;
@@ -249,6 +271,7 @@ module tst_core_probe #(
             answered: 1'b0,
             had_copy: 1'b0,
             dirty: 1'b0,
+            merged: 1'b0,
             stale: offer_stale_q[grant_idx] || offer_refilled[grant_idx]
         };
         tail_q <= tail_q + 1'b1;
@@ -307,8 +330,21 @@ module tst_core_probe #(
         end
       end
 
+      if (answer_final) begin
+        entry_q[answer_q[PtrBits-1:0]].merged <= merge_match_i;
+      end
+      if (answer_final && early_done) begin
+        done_q[entry_q[answer_q[PtrBits-1:0]].prober] <= '{
+            valid: 1'b1,
+            had_copy: answer_had_copy,
+            dirty: answer_dirty
+        };
+      end
+
       if (finish) begin
         head_q <= head_q + 1'b1;
+      end
+      if (finish && !snoop_prober(head.prober)) begin
         done_q[head.prober] <= '{
             valid: 1'b1,
             had_copy: head.had_copy || merged,

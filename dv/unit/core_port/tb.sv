@@ -402,6 +402,18 @@ module tb;
 
   int unsigned probes_done = 0;
 
+  // A snoop engine's done pulse comes in the cycle after the answer, and the
+  // L1 bits follow within SnoopBitsCycles
+  localparam int unsigned SnoopBitsCycles = 200;
+
+  typedef struct {
+    probe_req_t req;
+    longint unsigned due;
+  } bits_due_t;
+
+  bits_due_t snoop_bits_due[$];
+  int unsigned snoop_dones = 0;
+
   task automatic ask_probe(int unsigned prober, line_addr_t addr, way_idx_t way, probe_kind_e kind,
                            bit leave);
     prober_item_t item;
@@ -546,6 +558,7 @@ module tb;
     probe_answer_t answer;
     int unsigned delay;
     int unsigned beat;
+    longint unsigned last_cycle;
   } l1_probe_t;
 
   l1_probe_t l1_probes[$];
@@ -578,6 +591,7 @@ module tb;
       prober_wait[p].delete();
     end
     issue_order.delete();
+    snoop_bits_due.delete();
     for (int r = 0; r < MaxRings; r++) begin
       for (int s = 0; s < SnoopStages; s++) snoop_pipe[r][s].valid = 1'b0;
     end
@@ -697,6 +711,7 @@ module tb;
 
     // Done pulses are checked against the stores before this cycle's writes
     prober_model();
+    check_snoop_bits();
 
     // Beat writes, then tag writes
     if (beat_fire) begin
@@ -1180,6 +1195,7 @@ module tb;
 
     if (probe_rsp_fire) begin
       if (probe_rsp_i.last) begin
+        l1_probes[0].last_cycle = cycle;
         answer_log_any.push_back(l1_probes[0]);
         void'(l1_probes.pop_front());
       end else begin
@@ -1588,7 +1604,21 @@ module tb;
           if (answer.had_copy && !probe_done_o[p].had_copy) fail("done pulse lost had_copy");
           if (probe_done_o[p].dirty && !answer.dirty) claim_writeback(item.req);
           entry = tag_mem[set_of(item.req.addr)][item.req.way];
-          if (p == int'(PROBER_MSHR) && entry.addr == item.req.addr) begin
+          if (snoop_prober(p)) begin
+            snoop_dones++;
+            if (cycle != logged.last_cycle + 1) begin
+              fail($sformatf("snoop probe of line %h done %0d cycles after the L1's last beat",
+                             item.req.addr, cycle - logged.last_cycle));
+            end
+            if (answer.dirty && entry.addr == item.req.addr &&
+                forwarded_line(item.req) != answer.data) begin
+              fail($sformatf("dirty probe data of line %h neither in the array nor forwarded",
+                             item.req.addr));
+            end
+            if (entry.addr == item.req.addr) begin
+              snoop_bits_due.push_back('{req: item.req, due: cycle + SnoopBitsCycles});
+            end
+          end else if (p == int'(PROBER_MSHR) && entry.addr == item.req.addr) begin
             // the MSHR writes the L1 bits with its fill, modelled here
             entry.state.l1_unique = 1'b0;
             if (item.req.kind == PROBE_INVALIDATE || !probe_done_o[p].had_copy) begin
@@ -1597,11 +1627,10 @@ module tb;
             if (probe_done_o[p].dirty) entry.state.dirty = 1'b1;
             tag_mem[set_of(item.req.addr)][item.req.way] = entry;
           end
-          if (entry.addr == item.req.addr && (entry.state.l1_unique ||
-              (item.req.kind == PROBE_INVALIDATE && entry.state.l1_present))) begin
+          if (!snoop_prober(p) && l1_bits_left(item.req)) begin
             fail("L1 bits not cleared by the time of the done pulse");
           end
-          if (answer.dirty && entry.addr == item.req.addr && data_mem[set_of(
+          if (!snoop_prober(p) && answer.dirty && entry.addr == item.req.addr && data_mem[set_of(
                   item.req.addr
               )][item.req.way] != answer.data) begin
             fail("dirty probe data not in the array by the done pulse");
@@ -1628,6 +1657,40 @@ module tb;
       end
     end
   endtask
+
+  // L1 bits that a snoop engine's probe still has to clear
+  function automatic bit l1_bits_left(probe_req_t req);
+    tag_way_t entry;
+    entry = tag_mem[set_of(req.addr)][req.way];
+    return entry.addr == req.addr && (entry.state.l1_unique ||
+        (req.kind == PROBE_INVALIDATE && entry.state.l1_present));
+  endfunction
+
+  task automatic check_snoop_bits();
+    for (int i = snoop_bits_due.size() - 1; i >= 0; i--) begin
+      if (!l1_bits_left(snoop_bits_due[i].req)) begin
+        snoop_bits_due.delete(i);
+      end else if (cycle > snoop_bits_due[i].due) begin
+        fail($sformatf("L1 bits of line %h not cleared %0d cycles after the snoop's done pulse",
+                       snoop_bits_due[i].req.addr, SnoopBitsCycles));
+        snoop_bits_due.delete(i);
+      end
+    end
+  endtask
+
+  function automatic bit snoop_prober(int p);
+    return p == int'(PROBER_SNOOP0) || p == int'(PROBER_SNOOP1);
+  endfunction
+
+  // The line a snoop read sees now: the array with a waiting probe beat laid over
+  function automatic line_data_t forwarded_line(probe_req_t req);
+    line_data_t line;
+    line = data_mem[set_of(req.addr)][req.way];
+    if (forward_valid_o && forward_o.addr == req.addr && forward_o.way == req.way) begin
+      line[forward_o.beat*BeatBits+:BeatBits] = forward_o.data;
+    end
+    return line;
+  endfunction
 
   task automatic drive_probers();
     for (int p = 0; p < Probers; p++) begin
@@ -2442,6 +2505,7 @@ module tb;
     $display("%s: %0d writebacks kept, %0d dropped", test_name, writebacks_kept,
              writebacks_dropped);
     $display("%s: %0d L1-bit writes dropped after a fill of their way", test_name, writes_dropped);
+    $display("%s: %0d snoop probes done a cycle after the answer", test_name, snoop_dones);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
