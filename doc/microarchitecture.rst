@@ -461,3 +461,24 @@ from a flop in the data array rather than from the stop's output register, and
 that path must be kept short in the layout. With one data slot in four free, a
 data answer that needs no probe has four slot chances, in cycles 2 to 5, and
 is on the ring by cycle 6.
+
+An answer that waits for an L1 probe keeps its descriptor in the issue window
+until the done pulse. Counted from the handshake of the probe answer's last
+beat, it then moves on as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - step
+   * - 0
+     - last beat of the probe answer accepted
+   * - 1
+     - done pulse, token message offered, or data read issued
+   * - 2
+     - data message offered with the late flag
+   * - 3 to 6
+     - the answer is on the ring output
+
+With one data slot in four free such an answer is on the ring by cycle 6, and
+on an idle ring in cycle 3, clean or dirty.

@@ -137,8 +137,10 @@ module tst_snoop_pool #(
   end
 
   // Eligibility: answers in, victim ready, nothing older of the line left
-  logic [Slots-1:0] is_data;
-  logic [Slots-1:0] eligible;
+  logic  [Slots-1:0] is_data;
+  logic  [Slots-1:0] eligible;
+  logic  [Slots-1:0] woken;
+  slot_t             answered;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Descriptors are read in part wherever they are used
@@ -170,10 +172,17 @@ module tst_snoop_pool #(
   moved_t ins_moved;
   assign ins_moved = moved(insert_i, victim_view_i);
 
+  // A slot may go in the cycle its probe done arrives. Its data read still sees
+  // the L1's line, because the array lays a waiting probe beat over it, and the
+  // dirty bit set here is first read a cycle after the read.
+  assign answered = asked_fifo_q[asked_rd_q];
+
   always_comb begin
+    woken = '0;
+    woken[answered] = probe_done_i.valid;
     for (int i = 0; i < Slots; i++) begin
       is_data[i] = desc_q[i].desc.data_src != SRC_NONE;
-      eligible[i] = valid_q[i] && !probe_wait_q[i] && victim_ready(desc_q[i]) &&
+      eligible[i] = valid_q[i] && (!probe_wait_q[i] || woken[i]) && victim_ready(desc_q[i]) &&
           moved_ready(moved_q[i], victim_view_i) && (same_q[i] == '0);
     end
   end
@@ -394,9 +403,6 @@ module tst_snoop_pool #(
   assign probe_o.way   = probe_fifo_q[probe_rd_q].way;
   assign probe_o.kind  = probe_fifo_q[probe_rd_q].kind;
   assign probe_go      = probe_valid_o && probe_ready_i;
-
-  slot_t answered;
-  assign answered = asked_fifo_q[asked_rd_q];
 
   // Way frees
   logic free_push;

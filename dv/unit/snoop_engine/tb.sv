@@ -8,6 +8,9 @@ module tb;
   // The 6-cycle target counts to the cycle the answer is on the ring, which is
   // the cycle after the engine hands it to the stop
   localparam int Target = 5;
+  // The done pulse comes a cycle after the L1's answer, so an answer that
+  // waited for it has one cycle less
+  localparam int ProbeTarget = Target - 1;
 
   logic              clk;
   logic              rst_n;
@@ -153,14 +156,14 @@ module tb;
         $error("ring %0d: snoop answer handed to the stop after %0d cycles, limit is %0d", r,
                latency[r], Target);
       end
-      if (latency_probe[r] > Target) begin
+      if (latency_probe[r] > ProbeTarget) begin
         $error("ring %0d: answer handed to the stop %0d cycles after its probe answer, limit is %0d",
-               r, latency_probe[r], Target);
+               r, latency_probe[r], ProbeTarget);
       end
     end
     if (shortfall != 0 || total_errors() != 0 ||
         (test == 3 && (latency[0] > Target || latency[1] > Target)) ||
-        latency_probe[0] > Target || latency_probe[1] > Target || messages[0] == 0 ||
+        latency_probe[0] > ProbeTarget || latency_probe[1] > ProbeTarget || messages[0] == 0 ||
         messages[1] == 0) begin
       $fatal(1, "TEST FAILED: %0d errors", total_errors());
     end
