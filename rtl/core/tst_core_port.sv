@@ -288,6 +288,7 @@ module tst_core_port #(
     .rst_ni(rst_ni),
     .probe_req_valid_i(probe_req_valid_i),
     .probe_req_i(probe_req_i),
+    .victim_view_i(victim_view_i),
     .probe_req_ready_o(probe_req_ready_o),
     .probe_done_o(probe_done_o),
     .probe_valid_o(probe_valid_o),

@@ -18,10 +18,11 @@ module tst_core_probe #(
   input logic clk_i,
   input logic rst_ni,
 
-  input  logic                 [tst_pkg::Probers-1:0] probe_req_valid_i,
-  input  tst_pkg::probe_req_t  [tst_pkg::Probers-1:0] probe_req_i,
-  output logic                 [tst_pkg::Probers-1:0] probe_req_ready_o,
-  output tst_pkg::probe_done_t [tst_pkg::Probers-1:0] probe_done_o,
+  input  logic                  [tst_pkg::Probers-1:0] probe_req_valid_i,
+  input  tst_pkg::probe_req_t   [tst_pkg::Probers-1:0] probe_req_i,
+  output logic                  [tst_pkg::Probers-1:0] probe_req_ready_o,
+  output tst_pkg::probe_done_t  [tst_pkg::Probers-1:0] probe_done_o,
+  input  tst_pkg::victim_view_t [     CFG.VICTIMS-1:0] victim_view_i,
 
   output logic   probe_valid_o,
   input  logic   probe_ready_i,
@@ -172,6 +173,7 @@ module tst_core_probe #(
   // for or queued. Their L1-bit write is dropped, or marked stale if shown.
   logic [Probers-1:0] offer_stale_q;
   logic [Probers-1:0] offer_refilled;
+  logic [Probers-1:0] offer_moved;
   logic [PROBE_ENTRIES-1:0] refilled;
   logic upd_shown_q;
 
@@ -184,9 +186,23 @@ module tst_core_probe #(
         (fill.addr != addr);
   endfunction
 
+  // A snoop engine's probe can wait in its outbound queue while the way is
+  // handed to the evict unit and refilled. A victim message of the line leaves
+  // after the snoop's answer, so the entry still shows the move at the take.
+  function automatic logic handed_over(probe_req_t req);
+    logic found;
+    found = 1'b0;
+    for (int v = 0; v < CFG.VICTIMS; v++) begin
+      found |= victim_view_i[v].valid && (victim_view_i[v].addr == req.addr) &&
+          (victim_view_i[v].way == req.way);
+    end
+    return found;
+  endfunction
+
   always_comb begin
     for (int p = 0; p < Probers; p++) begin
       offer_refilled[p] = refills(fill_i, probe_req_i[p].addr, probe_req_i[p].way);
+      offer_moved[p] = snoop_prober(prober_idx_t'(p)) && handed_over(probe_req_i[p]);
     end
     for (int i = 0; i < PROBE_ENTRIES; i++) begin
       refilled[i] = refills(fill_i, entry_q[i].addr, entry_q[i].way);
@@ -272,7 +288,7 @@ module tst_core_probe #(
             had_copy: 1'b0,
             dirty: 1'b0,
             merged: 1'b0,
-            stale: offer_stale_q[grant_idx] || offer_refilled[grant_idx]
+            stale: offer_stale_q[grant_idx] || offer_refilled[grant_idx] || offer_moved[grant_idx]
         };
         tail_q <= tail_q + 1'b1;
         turn_q <= grant_idx + 1'b1;

@@ -2319,6 +2319,45 @@ module tb;
     end
   endtask
 
+  // A snoop engine's probe reaches the port only after its way was handed to
+  // the evict unit and refilled, while the victim entry still waits
+  task automatic test_probe_after_hand_over();
+    line_addr_t a;
+    line_addr_t b;
+    int unsigned done_before;
+    int unsigned waited;
+    a = pool_line(7, 1);
+    b = pool_line(7, 2);
+    install_line(a, 5, make_state(16, 1'b1, 1'b0, 1'b0), golden_of(a));
+    victim_model[0].valid = 1'b1;
+    victim_model[0].addr = a;
+    victim_model[0].way = 5;
+    victim_model[0].state = make_state(16, 1'b1, 1'b0, 1'b0);
+    victim_model[0].step = 2;
+    victim_model[0].delay = 400;
+    victim_model[0].probe_asked = 1'b0;
+    victim_model[0].probe_done = 1'b0;
+    victim_model[0].prepared = 1'b1;
+    wait_cycles(4);
+    install_line(b, 5, make_state(16, 1'b1, 1'b1, 1'b1), golden_of(b));
+    give_l1(b, L1_UNIQUE, 1'b0, golden_of(b));
+    wait_cycles(4);
+
+    done_before = probes_done;
+    ask_probe(PROBER_SNOOP0, a, 5, PROBE_INVALIDATE, 1'b0);
+    waited = 0;
+    while (probes_done == done_before && waited < 300) begin
+      @(posedge clk_i);
+      waited++;
+    end
+    wait_quiet(300);
+    if (probes_done == done_before) fail("probe never completed");
+    if (tag_mem[set_of(b)][5].addr != b || !tag_mem[set_of(b)][5].state.l1_present ||
+        !tag_mem[set_of(b)][5].state.l1_unique) begin
+      fail("probe of a handed-over way cleared another line's L1 bits");
+    end
+  endtask
+
   task automatic test_wb_order();
     line_addr_t a;
     line_data_t value;
@@ -2494,6 +2533,7 @@ module tb;
       "wb_order": test_wb_order();
       "wb_after_collect": test_wb_after_collect();
       "probe_after_refill": test_probe_after_refill();
+      "probe_after_hand_over": test_probe_after_hand_over();
       "probe_service": test_probe_service();
       "backpressure": test_backpressure();
       "reset_mid": test_reset_mid();
