@@ -280,7 +280,12 @@ fill names its set and way with another line, and the tag array drops stale
 writes as well as those taken in the cycle after such a fill. Evictions keep
 the tag and are not watched, because the back-invalidation's own write must
 still reach the evicted way. An MSHR's own probe writes no tag, since its way
-may still hold the victim and the MSHR carries the answer into its fill.
+may still hold the victim and the MSHR carries the answer into its fill. A
+snoop engine's probe can wait in its outbound queue, before it is offered,
+while its way is handed to the evict unit and refilled. The probe service
+therefore also marks a snoop probe stale when a victim entry holds its line and
+way in the cycle the probe is taken. An entry that sends a victim message is
+still there then, because that message leaves after the snoop's answer.
 
 A read result is the RAM word with the writes it did not see laid over it,
 oldest first: the writes that landed in the cycle of the read, the registered
