@@ -210,6 +210,11 @@ Channels
      - data array
      - ``data_beat_write_t``
      - valid/ready
+   * - probe beat forward
+     - core port
+     - data array
+     - ``data_beat_write_t``
+     - valid while a probe answer's beat waits for its write
    * - victim capture
      - evict
      - data array
@@ -275,7 +280,12 @@ fill names its set and way with another line, and the tag array drops stale
 writes as well as those taken in the cycle after such a fill. Evictions keep
 the tag and are not watched, because the back-invalidation's own write must
 still reach the evicted way. An MSHR's own probe writes no tag, since its way
-may still hold the victim and the MSHR carries the answer into its fill.
+may still hold the victim and the MSHR carries the answer into its fill. A
+snoop engine's probe can wait in its outbound queue, before it is offered,
+while its way is handed to the evict unit and refilled. The probe service
+therefore also marks a snoop probe stale when a victim entry holds its line and
+way in the cycle the probe is taken. An entry that sends a victim message is
+still there then, because that message leaves after the snoop's answer.
 
 A read result is the RAM word with the writes it did not see laid over it,
 oldest first: the writes that landed in the cycle of the read, the registered
@@ -384,10 +394,24 @@ their ready without the valid as well.
 
 The data array answers snoop reads, core reads and line loads two cycles after
 the request or grant, and signals a victim capture done two cycles after its
-grant. Its ports are closed in the first cycle after reset. Data reads see only
-accepted writes, so a snoop that needs data from a writeback still being
-accepted waits for the L1-present bit, which is cleared only after the data is
-in the array.
+grant. Its ports are closed in the first cycle after reset. Data reads see
+accepted writes and, for snoop reads, the probe beat forward described below.
+A snoop that needs data from a writeback still being accepted waits for the
+L1-present bit, which is cleared only after the data is in the array.
+
+A probe answer reaches its snoop engine before its data is in the array. The
+probe service gives a snoop engine its done pulse in the cycle after the
+handshake of the answer's last beat, and gives the MSHR file and the evict
+unit theirs only once the beats are written and the L1 bits are updated. The
+service takes the second beat only after the first is written, so at most one
+beat of the line is still missing, and the core port shows it on the probe
+beat forward until it is written. A snoop read of the same line and way lays
+that beat over the RAM's half. Because a snoop read wins its bank, the beat
+cannot be written in the cycle of the read. A snoop answer therefore never
+carries older data than the L1's dirty answer. A writeback of the line that is
+in the array but not yet in the tags is looked up in the cycle of the answer,
+which then counts as dirty, and an invalidation claims the writeback in that
+cycle.
 
 Local order, as the protocol chapter finally states it, adds three holds to
 the busy-line rule: the outbound queue injects nothing for a line that has a
@@ -442,3 +466,24 @@ from a flop in the data array rather than from the stop's output register, and
 that path must be kept short in the layout. With one data slot in four free, a
 data answer that needs no probe has four slot chances, in cycles 2 to 5, and
 is on the ring by cycle 6.
+
+An answer that waits for an L1 probe keeps its descriptor in the issue window
+until the done pulse. Counted from the handshake of the probe answer's last
+beat, it then moves on as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - step
+   * - 0
+     - last beat of the probe answer accepted
+   * - 1
+     - done pulse, token message offered, or data read issued
+   * - 2
+     - data message offered with the late flag
+   * - 3 to 6
+     - the answer is on the ring output
+
+With one data slot in four free such an answer is on the ring by cycle 6, and
+on an idle ring in cycle 3, clean or dirty.

@@ -75,6 +75,8 @@ module tb;
   logic beat_valid_o;
   data_beat_write_t beat_o;
   logic beat_ready_i;
+  logic forward_valid_o;
+  data_beat_write_t forward_o;
   logic [Probers-1:0] probe_req_valid_i;
   probe_req_t [Probers-1:0] probe_req_i;
   logic [Probers-1:0] probe_req_ready_o;
@@ -142,6 +144,8 @@ module tb;
     .beat_valid_o     (beat_valid_o),
     .beat_o           (beat_o),
     .beat_ready_i     (beat_ready_i),
+    .forward_valid_o  (forward_valid_o),
+    .forward_o        (forward_o),
     .probe_req_valid_i(probe_req_valid_i),
     .probe_req_i      (probe_req_i),
     .probe_req_ready_o(probe_req_ready_o),
@@ -413,6 +417,18 @@ module tb;
 
   int unsigned probes_done = 0;
 
+  // A snoop engine's done pulse comes in the cycle after the answer, and the
+  // L1 bits follow within SnoopBitsCycles
+  localparam int unsigned SnoopBitsCycles = 200;
+
+  typedef struct {
+    probe_req_t req;
+    longint unsigned due;
+  } bits_due_t;
+
+  bits_due_t snoop_bits_due[$];
+  int unsigned snoop_dones = 0;
+
   task automatic ask_probe(int unsigned prober, line_addr_t addr, way_idx_t way, probe_kind_e kind,
                            bit leave);
     prober_item_t item;
@@ -558,6 +574,7 @@ module tb;
     int unsigned delay;
     int unsigned beat;
     bit broken;
+    longint unsigned last_cycle;
   } l1_probe_t;
 
   l1_probe_t l1_probes[$];
@@ -590,6 +607,7 @@ module tb;
       prober_wait[p].delete();
     end
     issue_order.delete();
+    snoop_bits_due.delete();
     for (int r = 0; r < MaxRings; r++) begin
       for (int s = 0; s < SnoopStages; s++) snoop_pipe[r][s].valid = 1'b0;
     end
@@ -712,6 +730,7 @@ module tb;
 
     // Done pulses are checked against the stores before this cycle's writes
     prober_model();
+    check_snoop_bits();
 
     // Beat writes, then tag writes
     if (beat_fire) begin
@@ -1209,6 +1228,7 @@ module tb;
       bad_rsp_when  = BAD_NONE;
     end else if (probe_rsp_fire) begin
       if (probe_rsp_i.last) begin
+        l1_probes[0].last_cycle = cycle;
         answer_log_any.push_back(l1_probes[0]);
         void'(l1_probes.pop_front());
       end else begin
@@ -1639,7 +1659,21 @@ module tb;
           if (answer.had_copy && !probe_done_o[p].had_copy) fail("done pulse lost had_copy");
           if (probe_done_o[p].dirty && !answer.dirty) claim_writeback(item.req);
           entry = tag_mem[set_of(item.req.addr)][item.req.way];
-          if (p == int'(PROBER_MSHR) && entry.addr == item.req.addr) begin
+          if (snoop_prober(p)) begin
+            snoop_dones++;
+            if (cycle != logged.last_cycle + 1) begin
+              fail($sformatf("snoop probe of line %h done %0d cycles after the L1's last beat",
+                             item.req.addr, cycle - logged.last_cycle));
+            end
+            if (answer.dirty && entry.addr == item.req.addr &&
+                forwarded_line(item.req) != answer.data) begin
+              fail($sformatf("dirty probe data of line %h neither in the array nor forwarded",
+                             item.req.addr));
+            end
+            if (entry.addr == item.req.addr) begin
+              snoop_bits_due.push_back('{req: item.req, due: cycle + SnoopBitsCycles});
+            end
+          end else if (p == int'(PROBER_MSHR) && entry.addr == item.req.addr) begin
             // the MSHR writes the L1 bits with its fill, modelled here
             entry.state.l1_unique = 1'b0;
             if (item.req.kind == PROBE_INVALIDATE || !probe_done_o[p].had_copy) begin
@@ -1648,12 +1682,12 @@ module tb;
             if (probe_done_o[p].dirty) entry.state.dirty = 1'b1;
             tag_mem[set_of(item.req.addr)][item.req.way] = entry;
           end
-          if (entry.addr == item.req.addr && (entry.state.l1_unique ||
-              (item.req.kind == PROBE_INVALIDATE && entry.state.l1_present))) begin
+          if (!snoop_prober(p) && l1_bits_left(item.req)) begin
             fail("L1 bits not cleared by the time of the done pulse");
           end
           // After a broken answer the line's data is undefined
-          if (answer.dirty && !logged.broken && entry.addr == item.req.addr && data_mem[set_of(
+          if (!snoop_prober(p) && answer.dirty && !logged.broken && entry.addr == item.req.addr &&
+              data_mem[set_of(
                   item.req.addr
               )][item.req.way] != answer.data) begin
             fail("dirty probe data not in the array by the done pulse");
@@ -1680,6 +1714,40 @@ module tb;
       end
     end
   endtask
+
+  // L1 bits that a snoop engine's probe still has to clear
+  function automatic bit l1_bits_left(probe_req_t req);
+    tag_way_t entry;
+    entry = tag_mem[set_of(req.addr)][req.way];
+    return entry.addr == req.addr && (entry.state.l1_unique ||
+        (req.kind == PROBE_INVALIDATE && entry.state.l1_present));
+  endfunction
+
+  task automatic check_snoop_bits();
+    for (int i = snoop_bits_due.size() - 1; i >= 0; i--) begin
+      if (!l1_bits_left(snoop_bits_due[i].req)) begin
+        snoop_bits_due.delete(i);
+      end else if (cycle > snoop_bits_due[i].due) begin
+        fail($sformatf("L1 bits of line %h not cleared %0d cycles after the snoop's done pulse",
+                       snoop_bits_due[i].req.addr, SnoopBitsCycles));
+        snoop_bits_due.delete(i);
+      end
+    end
+  endtask
+
+  function automatic bit snoop_prober(int p);
+    return p == int'(PROBER_SNOOP0) || p == int'(PROBER_SNOOP1);
+  endfunction
+
+  // The line a snoop read sees now: the array with a waiting probe beat laid over
+  function automatic line_data_t forwarded_line(probe_req_t req);
+    line_data_t line;
+    line = data_mem[set_of(req.addr)][req.way];
+    if (forward_valid_o && forward_o.addr == req.addr && forward_o.way == req.way) begin
+      line[forward_o.beat*BeatBits+:BeatBits] = forward_o.data;
+    end
+    return line;
+  endfunction
 
   task automatic drive_probers();
     for (int p = 0; p < Probers; p++) begin
@@ -2308,6 +2376,45 @@ module tb;
     end
   endtask
 
+  // A snoop engine's probe reaches the port only after its way was handed to
+  // the evict unit and refilled, while the victim entry still waits
+  task automatic test_probe_after_hand_over();
+    line_addr_t a;
+    line_addr_t b;
+    int unsigned done_before;
+    int unsigned waited;
+    a = pool_line(7, 1);
+    b = pool_line(7, 2);
+    install_line(a, 5, make_state(16, 1'b1, 1'b0, 1'b0), golden_of(a));
+    victim_model[0].valid = 1'b1;
+    victim_model[0].addr = a;
+    victim_model[0].way = 5;
+    victim_model[0].state = make_state(16, 1'b1, 1'b0, 1'b0);
+    victim_model[0].step = 2;
+    victim_model[0].delay = 400;
+    victim_model[0].probe_asked = 1'b0;
+    victim_model[0].probe_done = 1'b0;
+    victim_model[0].prepared = 1'b1;
+    wait_cycles(4);
+    install_line(b, 5, make_state(16, 1'b1, 1'b1, 1'b1), golden_of(b));
+    give_l1(b, L1_UNIQUE, 1'b0, golden_of(b));
+    wait_cycles(4);
+
+    done_before = probes_done;
+    ask_probe(PROBER_SNOOP0, a, 5, PROBE_INVALIDATE, 1'b0);
+    waited = 0;
+    while (probes_done == done_before && waited < 300) begin
+      @(posedge clk_i);
+      waited++;
+    end
+    wait_quiet(300);
+    if (probes_done == done_before) fail("probe never completed");
+    if (tag_mem[set_of(b)][5].addr != b || !tag_mem[set_of(b)][5].state.l1_present ||
+        !tag_mem[set_of(b)][5].state.l1_unique) begin
+      fail("probe of a handed-over way cleared another line's L1 bits");
+    end
+  endtask
+
   task automatic test_wb_order();
     line_addr_t a;
     line_data_t value;
@@ -2598,6 +2705,7 @@ module tb;
       "wb_order": test_wb_order();
       "wb_after_collect": test_wb_after_collect();
       "probe_after_refill": test_probe_after_refill();
+      "probe_after_hand_over": test_probe_after_hand_over();
       "probe_service": test_probe_service();
       "l1_errors": test_l1_errors();
       "backpressure": test_backpressure();
@@ -2610,6 +2718,7 @@ module tb;
     $display("%s: %0d writebacks kept, %0d dropped", test_name, writebacks_kept,
              writebacks_dropped);
     $display("%s: %0d L1-bit writes dropped after a fill of their way", test_name, writes_dropped);
+    $display("%s: %0d snoop probes done a cycle after the answer", test_name, snoop_dones);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
