@@ -1221,6 +1221,7 @@ module tb;
           l1_probes[0].answer.had_copy = bad_rsp.had_copy;
           l1_probes[0].answer.dirty = bad_rsp.dirty;
         end
+        l1_probes[0].last_cycle = cycle;
         answer_log_any.push_back(l1_probes[0]);
         void'(l1_probes.pop_front());
       end
@@ -1665,7 +1666,7 @@ module tb;
               fail($sformatf("snoop probe of line %h done %0d cycles after the L1's last beat",
                              item.req.addr, cycle - logged.last_cycle));
             end
-            if (answer.dirty && entry.addr == item.req.addr &&
+            if (answer.dirty && !logged.broken && entry.addr == item.req.addr &&
                 forwarded_line(item.req) != answer.data) begin
               fail($sformatf("dirty probe data of line %h neither in the array nor forwarded",
                              item.req.addr));
