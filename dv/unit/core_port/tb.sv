@@ -200,6 +200,7 @@ module tb;
   int unsigned stall_merge = 0;
   int unsigned stall_victim = 0;
   int unsigned stall_rsp = 0;
+  bit hold_rsp = 1'b0;
   int unsigned stall_probe = 0;
   int unsigned stall_mshr_rsp = 0;
   int unsigned rate_req = 0;
@@ -1895,7 +1896,7 @@ module tb;
     tag_upd_ready_i <= !chance(stall_tag_write);
     gnt_allow <= !chance(stall_grant);
     beat_ready_i <= !chance(stall_beat);
-    core_rsp_ready_i <= !chance(stall_rsp);
+    core_rsp_ready_i <= !hold_rsp && !chance(stall_rsp);
     merge_ready_i <= !chance(stall_merge);
     any_free = 1'b0;
     for (int m = 0; m < Mshrs; m++) if (!mshr[m].valid) any_free = 1'b1;
@@ -2585,6 +2586,46 @@ module tb;
     if (l1_of(pool_line(0, 7)).state != L1_INVALID) fail("probe overtook the response");
   endtask
 
+  // The L1 holds its response channel while a response of line A waits. A
+  // probe of A must wait, but a later probe of another line, from another
+  // prober or from the same one, must still reach the L1 and be done.
+  task automatic test_probe_past_held();
+    line_addr_t held;
+    line_addr_t others[3];
+    int unsigned done_before;
+    held = pool_line(0, 7);
+    install_line(held, 5, make_state(16, 1'b1, 1'b0, 1'b0), golden_of(held));
+    for (int i = 0; i < 3; i++) begin
+      others[i] = pool_line(i + 1, 7);
+      install_line(others[i], i + 1, make_state(16, 1'b1, 1'b1, 1'b0), golden_of(others[i]));
+      give_l1(others[i], L1_SHARED, 1'b0, golden_of(others[i]));
+    end
+    hold_rsp = 1'b1;
+    send_request(CORE_READ_UNIQUE, held);
+    wait_cycles(20);
+    ask_probe(PROBER_SNOOP0, held, 5, PROBE_INVALIDATE, 1'b0);
+    wait_cycles(2);
+    done_before = probes_done;
+    ask_probe(PROBER_SNOOP1, others[0], 1, PROBE_INVALIDATE, 1'b0);
+    ask_probe(PROBER_EVICT, others[1], 2, PROBE_INVALIDATE, 1'b0);
+    ask_probe(PROBER_SNOOP0, others[2], 3, PROBE_INVALIDATE, 1'b0);
+    wait_cycles(150);
+    if (probes_done != done_before + 3) begin
+      fail($sformatf("%0d of 3 probes of other lines done while a response of line %h was held",
+                     probes_done - done_before, held));
+    end
+    for (int i = 0; i < 3; i++) begin
+      if (l1_of(others[i]).state != L1_INVALID) begin
+        fail($sformatf("line %h not probed while a response of line %h was held", others[i], held));
+      end
+    end
+
+    hold_rsp = 1'b0;
+    wait_quiet(1000);
+    if (l1_of(held).state != L1_INVALID) fail("probe of the held line never reached the L1");
+    if (probes_done != done_before + 4) fail("probe of the held line not done");
+  endtask
+
   task automatic test_backpressure();
     for (int s = 0; s < 4; s++) begin
       for (int w = 0; w < 4; w++) begin
@@ -2708,6 +2749,7 @@ module tb;
       "probe_after_refill": test_probe_after_refill();
       "probe_after_hand_over": test_probe_after_hand_over();
       "probe_service": test_probe_service();
+      "probe_past_held": test_probe_past_held();
       "l1_errors": test_l1_errors();
       "backpressure": test_backpressure();
       "reset_mid": test_reset_mid();
