@@ -3057,4 +3057,6 @@ module tst_tb_test #(
     end
   end
 
+`include "tst_tb_tests_f22.svh"
+
 endmodule

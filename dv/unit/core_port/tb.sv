@@ -943,6 +943,7 @@ module tb;
     if (mshr_of(addr) >= 0) fail("allocation for a line that has an MSHR");
     if (victim_of(addr) >= 0) fail("allocation for a line held by the evict unit");
     if (line_busy_now(addr)) fail("allocation on a busy line");
+    if (probe_pending(addr)) fail($sformatf("allocation for line %h before its probe is done", addr));
     kind = (requests[id].kind == CORE_READ_SHARED) ? ALLOC_GETS : ALLOC_GETM;
     if (alloc_o.kind != kind) fail("allocation of the wrong kind");
     way = find_present(addr);
@@ -984,6 +985,9 @@ module tb;
             fail("victim handed over with the wrong line or state");
           end
           if (line_busy_now(victim_o.addr)) fail("victim handed over while busy");
+          if (probe_pending(victim_o.addr)) begin
+            fail($sformatf("victim %h handed over before its probe is done", victim_o.addr));
+          end
           if (owed_of(victim_o.addr) != 0 && !victim_o.state.l1_present) begin
             fail("victim with a response in flight but L1-present clear");
           end
@@ -1014,6 +1018,9 @@ module tb;
       fail("merge into an MSHR that does not take it");
     end
     if (line_busy_now(requests[id].addr)) fail("merge on a busy line");
+    if (probe_pending(requests[id].addr)) begin
+      fail($sformatf("merge for line %h before its probe is done", requests[id].addr));
+    end
     requests[id].committed = 1'b1;
   endtask
 
@@ -1663,6 +1670,19 @@ module tb;
   endfunction
 
 
+  // A snoop's probe of the line, asked for and not yet done
+  function automatic bit probe_pending(line_addr_t addr);
+    for (int p = PROBER_SNOOP0; p <= PROBER_SNOOP1; p++) begin
+      for (int i = 0; i < prober_queue[p].size(); i++) begin
+        if (prober_queue[p][i].req.addr == addr) return 1'b1;
+      end
+      for (int i = 0; i < prober_wait[p].size(); i++) begin
+        if (prober_wait[p][i].req.addr == addr) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function automatic bit wb_seen(line_addr_t addr);
     return wb_seen_line.exists(addr);
   endfunction
@@ -2252,6 +2272,74 @@ module tb;
     end
   endtask
 
+  // The L1 holds a line unique and dirty, and a snoop's downgrade probe of it
+  // waits in the snoop prober's queue behind five others while the probe
+  // channel is stopped. A miss in the line's set then chooses its way as the
+  // victim. The allocation must wait until that probe is done: handing the
+  // line over earlier lets the fill of the way come before the probe, whose
+  // L1-bit write then lands on the new line.
+  task automatic test_probe_behind_queue();
+    line_addr_t held;
+    line_addr_t fresh;
+    line_addr_t others[5];
+    line_data_t stored;
+    longint unsigned probe_done_cycle;
+    int unsigned done_before;
+    int unsigned waited;
+    rate_store = 0;
+    held = pool_line(4, 0);
+    fresh = pool_line(4, 9);
+    stored = random_line();
+    for (int w = 1; w < Ways; w++) begin
+      install_line(pool_line(4, w), w, make_state(2, 1'b0, 1'b0, 1'b0), golden_of(pool_line(4, w)));
+    end
+    install_line(held, 0, make_state(16, 1'b1, 1'b1, 1'b1), golden_of(held));
+    give_l1(held, L1_UNIQUE, 1'b1, stored);
+    golden[held] = stored;
+    mru_mem[4] = 8'b1111_1110;
+    for (int i = 0; i < 5; i++) begin
+      others[i] = pool_line(i < 2 ? 2 * i : 2 * i + 2, 2 + i);
+      install_line(others[i], 7, make_state(16, 1'b1, 1'b1, 1'b1), golden_of(others[i]));
+      give_l1(others[i], L1_UNIQUE, 1'b0, golden_of(others[i]));
+    end
+    wait_cycles(4);
+
+    // Snoops read every line: a token each, and a downgrade of the L1's copy
+    stall_probe = 100;
+    done_before = probes_done;
+    for (int i = 0; i < 5; i++) begin
+      tag_mem[set_of(others[i])][7].state.tokens = 15;
+      ask_probe(PROBER_SNOOP0, others[i], 7, PROBE_DOWNGRADE, 1'b0);
+    end
+    tag_mem[set_of(held)][0].state.tokens = 15;
+    ask_probe(PROBER_SNOOP0, held, 0, PROBE_DOWNGRADE, 1'b0);
+    wait_cycles(10);
+
+    // The miss whose victim is the probed line
+    send_request(CORE_READ_SHARED, fresh);
+    wait_cycles(60);
+    if (allocs != 0) fail("miss allocated while its victim's probe waited in the prober's queue");
+
+    // The channel runs again
+    stall_probe = 0;
+    probe_done_cycle = 0;
+    waited = 0;
+    while (probe_pending(held) && waited < 500) begin
+      @(posedge clk_i);
+      waited++;
+    end
+    probe_done_cycle = cycle;
+    wait_quiet(2000);
+    if (probes_done - done_before < 6) fail("the snoops' probes did not all complete");
+    if (allocs != 1 || victims != 1) begin
+      fail($sformatf("%0d allocations and %0d victims, expected one each", allocs, victims));
+    end
+    if (mshr_of(fresh) >= 0 || tag_mem[set_of(fresh)][0].addr != fresh) begin
+      fail("the miss did not fill the probed line's way");
+    end
+    if (l1_of(held).state != L1_INVALID) fail("the evicted line is still in the L1");
+  endtask
+
   task automatic test_wb_order();
     line_addr_t a;
     line_data_t value;
@@ -2427,6 +2515,7 @@ module tb;
       "wb_order": test_wb_order();
       "wb_after_collect": test_wb_after_collect();
       "probe_after_refill": test_probe_after_refill();
+      "probe_behind_queue": test_probe_behind_queue();
       "probe_service": test_probe_service();
       "backpressure": test_backpressure();
       "reset_mid": test_reset_mid();
