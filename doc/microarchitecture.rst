@@ -61,7 +61,9 @@ its ports offers, so that the ring input does not run through the entries and
 their arbiters.
 
 The core pipeline replays an access whose stage-2 line, or the line of the way
-it chose as a victim, matches a busy line of either ring.
+it chose as a victim, matches a busy line of either ring. A miss or a merge
+also replays while a snoop's probe of its line or of its victim's line has not
+reached the core port (see Timing contracts between units).
 
 Channels
 --------
@@ -133,6 +135,11 @@ Channels
    * - queued data lines
      - snoop engine
      - MSHR file
+     - ``queued_lines_t``
+     - registered state
+   * - probed lines
+     - snoop engine
+     - core port
      - ``queued_lines_t``
      - registered state
    * - victim view
@@ -403,6 +410,25 @@ on its ring. A request can thus wait behind a data message of another line of
 its group, which costs a few cycles and never lets a request out early. The
 bit is a flop, so the request injection, and with it the stop's take path,
 sees no comparator fed by the snoop decision.
+
+A snoop's L1 probe can wait in the outbound queue, or behind other probes in
+the issue window, long after its request has left stage 3. The core port sees
+a probe only once its prober offers it, so the outbound queue also counts the
+probes of each line group, from the decision until the core port's probe
+service takes the probe, and exports one registered bit per group
+(``probing``). Both events pass a register before they are counted, so a
+group bit is set from the cycle the request reaches stage 3 and is cleared a
+cycle after the probe has entered the probe service's own queue, whose lines
+the core port already checks. The hit pipeline replays a miss or a merge while
+the bit of its line's group, or of its victim's group, is set. Without this
+hold a miss could take the way of a line whose downgrade probe still waits,
+the new line could fill the way, and the late probe would then clear the new
+line's L1-unique bit. A probe that waits also keeps an MSHR from granting the
+L1 a copy which that probe would then take away. Hits do not wait: the answer
+behind such a probe holds some of the line's tokens, so the line only hits a
+read, which is granted shared and which the probe then finds shared. A
+simulation-only list of the lines each snoop engine has probed and not yet
+seen done checks that no MSHR and no victim entry is taken for one of them.
 
 Outbound queue
 --------------

@@ -48,6 +48,7 @@ module tst_core_hit_pipe #(
   output logic                 aux_upd_ready_o,
 
   input tst_pkg::busy_line_t [tst_pkg::MaxRings-1:0][tst_pkg::SnoopStages-1:0] busy_i,
+  input tst_pkg::queued_lines_t [tst_pkg::MaxRings-1:0] probing_i,
   input tst_pkg::mshr_view_t [CFG.MSHRS-1:0] mshr_view_i,
   input tst_pkg::victim_view_t [CFG.VICTIMS-1:0] victim_view_i,
   input tst_pkg::busy_line_t [WB_ENTRIES-1:0] wb_lines_i,
@@ -572,11 +573,27 @@ module tst_core_hit_pipe #(
       probe_lines_i, s3_q.victim.addr
   )));
 
+  // A snoop's probe that the probe service has not taken yet shows only as a
+  // group bit. A miss or merge waits for it, because the probe would reach
+  // the copy this request is granted. Hits need no wait: the answer behind
+  // such a probe holds some of the line's tokens, so the line only hits a
+  // read, which is granted shared and which the probe then finds shared.
+  logic hazard_probing;
+  logic s3_ring;
+  queued_group_t s3_group;
+  queued_group_t s3_victim_group;
+
+  assign s3_ring = line_ring(CFG, s3_addr);
+  assign s3_group = queued_group(s3_addr);
+  assign s3_victim_group = queued_group(s3_q.victim.addr);
+  assign hazard_probing = (s3_q.action != ACT_HIT) && (probing_i[s3_ring][s3_group] ||
+      (s3_way_check && probing_i[s3_ring][s3_victim_group]));
+
   assign merge_ok = mshr_view_i[s3_q.mshr_idx].valid && mshr_view_i[s3_q.mshr_idx].mergeable &&
       (mshr_view_i[s3_q.mshr_idx].addr == s3_addr);
 
   assign go = s3_q.valid && (s3_q.action != ACT_REPLAY) && !hazard_busy && !hazard_history &&
-      !hazard_local && ((s3_q.action != ACT_MERGE) || merge_ok) &&
+      !hazard_local && !hazard_probing && ((s3_q.action != ACT_MERGE) || merge_ok) &&
       ((s3_q.action != ACT_HIT) || port_free);
 
   // The evict unit takes the lowest free entry, so the MSHR learns which one

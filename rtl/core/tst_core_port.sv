@@ -49,6 +49,7 @@ module tst_core_port #(
 
   // hazards
   input tst_pkg::busy_line_t [tst_pkg::MaxRings-1:0][tst_pkg::SnoopStages-1:0] busy_i,
+  input tst_pkg::queued_lines_t [tst_pkg::MaxRings-1:0] probing_i,
   input tst_pkg::mshr_view_t [CFG.MSHRS-1:0] mshr_view_i,
   input tst_pkg::victim_view_t [CFG.VICTIMS-1:0] victim_view_i,
 
@@ -181,6 +182,7 @@ module tst_core_port #(
     .aux_upd_stale_i  (aux_upd_stale),
     .aux_upd_ready_o  (aux_upd_ready),
     .busy_i           (busy_i),
+    .probing_i        (probing_i),
     .mshr_view_i      (mshr_view_i),
     .victim_view_i    (victim_view_i),
     .wb_lines_i       (wb_lines),

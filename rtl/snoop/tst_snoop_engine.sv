@@ -28,6 +28,7 @@ module tst_snoop_engine #(
   input  logic                                                 data_inject_ready_i,
   output tst_pkg::line_data_t                                  data_payload_o,
   output tst_pkg::queued_lines_t                               queued_o,
+  output tst_pkg::queued_lines_t                               probing_o,
   // tag array, snoop copy
   output tst_pkg::busy_line_t                                  tag_rd_o,
   input  tst_pkg::tag_way_t         [            CFG.WAYS-1:0] tag_rd_ways_i,
@@ -218,7 +219,10 @@ module tst_snoop_engine #(
     .insert_o         (insert),
     .data_left_i      (data_inject_valid_o && data_inject_ready_i),
     .data_left_addr_i (data_inject_o.addr),
-    .queued_o         (queued_o)
+    .queued_o         (queued_o),
+    .probe_left_i     (probe_valid_o && probe_ready_i),
+    .probe_left_addr_i(probe_o.addr),
+    .probing_o        (probing_o)
   );
 
   // Issue window
@@ -292,5 +296,65 @@ module tst_snoop_engine #(
     events_o.snoop_response = pipe_answer;
     events_o.ret            = ret_i.valid;
   end
+
+`ifndef SYNTHESIS
+  // Lines of the probes decided here and not yet done, oldest first. No miss
+  // may take an MSHR for such a line or hand it over as a victim, because the
+  // probe would then reach a copy the L1 was granted after the decision.
+  line_addr_t probed_q[$];
+  logic [CFG.MSHRS-1:0] mshr_valid_q;
+  logic [CFG.VICTIMS-1:0] victim_valid_q;
+  logic [CFG.MSHRS-1:0] mshr_probed;
+  logic [CFG.VICTIMS-1:0] victim_probed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      probed_q.delete();
+      mshr_valid_q   <= '0;
+      victim_valid_q <= '0;
+    end else begin
+      if (probe_done_i.valid && probed_q.size() != 0) begin
+        void'(probed_q.pop_front());
+      end
+      if (pipe_push_valid && pipe_push.probe) begin
+        probed_q.push_back(pipe_push.desc.addr);
+      end
+      for (int m = 0; m < CFG.MSHRS; m++) mshr_valid_q[m] <= mshr_view_i[m].valid;
+      for (int v = 0; v < CFG.VICTIMS; v++) victim_valid_q[v] <= victim_view_i[v].valid;
+    end
+  end
+
+  always_comb begin
+    mshr_probed   = '0;
+    victim_probed = '0;
+    foreach (probed_q[i]) begin
+      for (int m = 0; m < CFG.MSHRS; m++) begin
+        if (mshr_view_i[m].addr == probed_q[i]) mshr_probed[m] = 1'b1;
+      end
+      for (int v = 0; v < CFG.VICTIMS; v++) begin
+        if (victim_view_i[v].addr == probed_q[i]) victim_probed[v] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar m = 0; m < CFG.MSHRS; m++) begin : g_mshr_after_probe
+    a_no_mshr_before_probe_done :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mshr_view_i[m].valid && !mshr_valid_q[m] |-> !mshr_probed[m])
+    else $error("tst_snoop_engine: MSHR %0d taken for a line before its probe is done", m);
+  end
+
+  for (genvar v = 0; v < CFG.VICTIMS; v++) begin : g_victim_after_probe
+    a_no_victim_before_probe_done :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      victim_view_i[v].valid && !victim_valid_q[v] |-> !victim_probed[v])
+    else $error("tst_snoop_engine: victim %0d taken for a line before its probe is done", v);
+  end
+
+  a_probe_done_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    probe_done_i.valid |-> probed_q.size() != 0)
+  else $error("tst_snoop_engine: probe done with no probe decided");
+`endif
 
 endmodule

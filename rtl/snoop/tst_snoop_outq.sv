@@ -3,7 +3,8 @@
 // and keeps them in decision order in a RAM until the issue window has room.
 // A descriptor that finds the RAM empty goes straight to the window. The queue
 // also keeps, in flops, which line groups have a data message queued or in the
-// window, so the MSHR file can hold local requests behind them.
+// window, so the MSHR file can hold local requests behind them, and which have
+// an L1 probe that the core port cannot see yet, so it can hold misses.
 module tst_snoop_outq #(
   parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
   parameter type desc_t = tst_snoop_pkg::snoop_desc_t,
@@ -40,7 +41,11 @@ module tst_snoop_outq #(
   // data messages injected, and the lines still queued
   input  logic                                                    data_left_i,
   input  tst_pkg::line_addr_t                                     data_left_addr_i,
-  output tst_pkg::queued_lines_t                                  queued_o
+  output tst_pkg::queued_lines_t                                  queued_o,
+  // probes taken by the core port, and the lines whose probe it has not taken
+  input  logic                                                    probe_left_i,
+  input  tst_pkg::line_addr_t                                     probe_left_addr_i,
+  output tst_pkg::queued_lines_t                                  probing_o
 );
 
   import tst_pkg::*;
@@ -242,6 +247,42 @@ module tst_snoop_outq #(
 
   assign queued_o = queued_q;
 
+  // Probes per line group, from the decision until the core port's probe
+  // service takes them. Both events are registered first, so a group bit is
+  // set from the second cycle after the decision, while the line is still in
+  // stage 3, and stays set until the service's own queue shows the probe.
+  logic                                           probe_push_q;
+  queued_group_t                                  probe_push_group_q;
+  logic                                           probe_left_q;
+  queued_group_t                                  probe_left_group_q;
+  logic          [QueuedGroups-1:0][HeldBits-1:0] probes_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      probe_push_q       <= 1'b0;
+      probe_push_group_q <= '0;
+      probe_left_q       <= 1'b0;
+      probe_left_group_q <= '0;
+      probes_q           <= '0;
+    end else begin
+      probe_push_q       <= pipe_push_valid_i && pipe_push_i.probe;
+      probe_push_group_q <= queued_group(pipe_push_i.desc.addr);
+      probe_left_q       <= probe_left_i;
+      probe_left_group_q <= queued_group(probe_left_addr_i);
+      for (int g = 0; g < QueuedGroups; g++) begin
+        probes_q[g] <= probes_q[g] +
+            HeldBits'(probe_push_q && (probe_push_group_q == queued_group_t'(g))) -
+            HeldBits'(probe_left_q && (probe_left_group_q == queued_group_t'(g)));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int g = 0; g < QueuedGroups; g++) begin
+      probing_o[g] = probes_q[g] != '0;
+    end
+  end
+
 `ifndef SYNTHESIS
   logic left_group_held;
   logic push_group_full;
@@ -258,6 +299,17 @@ module tst_snoop_outq #(
   a_data_count_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) data_push |-> !push_group_full)
   else $error("tst_snoop_outq: queued data count of line %h overflows", push_o.desc.addr);
+
+  a_probe_left_was_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    probe_left_q |-> probes_q[probe_left_group_q] != '0 ||
+                     (probe_push_q && probe_push_group_q == probe_left_group_q))
+  else $error("tst_snoop_outq: probe of group %0d taken uncounted", probe_left_group_q);
+
+  a_probe_count_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    probe_push_q |-> probes_q[probe_push_group_q] != HeldBits'(Depth))
+  else $error("tst_snoop_outq: probe count of group %0d overflows", probe_push_group_q);
 
   a_queue_within_protocol_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) total <= (CountBits + 1)'(Depth))

@@ -71,6 +71,7 @@ module tst_l2c #(
   // Channels
   busy_line_t  [MaxRings-1:0][SnoopStages-1:0] busy;
   queued_lines_t [MaxRings-1:0]                queued;
+  queued_lines_t [MaxRings-1:0]                probing;
   mshr_view_t  [CFG.MSHRS-1:0]                 mshr_view;
   victim_view_t [CFG.VICTIMS-1:0]              victim_view;
 
@@ -242,6 +243,7 @@ module tst_l2c #(
         .data_inject_ready_i(data_inject_ready[r]),
         .data_payload_o     (data_payload[r]),
         .queued_o           (queued[r]),
+        .probing_o          (probing[r]),
         .tag_rd_o           (snoop_tag_rd[r]),
         .tag_rd_ways_i      (snoop_tag_ways[r]),
         .tag_wr_o           (snoop_tag_wr[r]),
@@ -274,6 +276,7 @@ module tst_l2c #(
       assign snoop_req[r]                        = '0;
       assign busy[r]                             = '0;
       assign queued[r]                           = '0;
+      assign probing[r]                          = '0;
       assign ret[r]                              = '0;
       assign ret_room[r]                         = 1'b0;
       assign take_tok[r]                         = '0;
@@ -468,6 +471,7 @@ module tst_l2c #(
     .tag_upd_ready_i  (tag_upd_ready[0]),
     .tag_fill_i       (tag_fill),
     .busy_i           (busy),
+    .probing_i        (probing),
     .mshr_view_i      (mshr_view),
     .victim_view_i    (victim_view),
     .alloc_valid_o    (alloc_valid),

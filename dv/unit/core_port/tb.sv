@@ -53,6 +53,7 @@ module tb;
   logic tag_upd_stale_o;
   tag_fill_t tag_fill_i;
   busy_line_t [MaxRings-1:0][SnoopStages-1:0] busy_i;
+  queued_lines_t [MaxRings-1:0] probing_i;
   mshr_view_t [Mshrs-1:0] mshr_view_i;
   victim_view_t [Victims-1:0] victim_view_i;
   logic alloc_valid_o;
@@ -120,6 +121,7 @@ module tb;
     .tag_upd_ready_i  (tag_upd_ready_i),
     .tag_fill_i       (tag_fill_i),
     .busy_i           (busy_i),
+    .probing_i        (probing_i),
     .mshr_view_i      (mshr_view_i),
     .victim_view_i    (victim_view_i),
     .alloc_valid_o    (alloc_valid_o),
@@ -1632,11 +1634,25 @@ module tb;
     end
   endtask
 
+  // The snoop engines show the lines of the probes they still hold as group
+  // bits, from the second cycle after the decision, which is stage 3
+  queued_lines_t [MaxRings-1:0] probing_history[2];
+
   task automatic drive_probers();
+    queued_lines_t [MaxRings-1:0] probing_now;
+    probing_now = '0;
     for (int p = 0; p < Probers; p++) begin
       probe_req_valid_i[p] <= prober_queue[p].size() != 0;
       if (prober_queue[p].size() != 0) probe_req_i[p] <= prober_queue[p][0].req;
     end
+    for (int r = 0; r < MaxRings; r++) begin
+      for (int i = 0; i < prober_queue[PROBER_SNOOP0+r].size(); i++) begin
+        probing_now[r][queued_group(prober_queue[PROBER_SNOOP0+r][i].req.addr)] = 1'b1;
+      end
+    end
+    probing_i <= probing_history[1];
+    probing_history[1] = probing_history[0];
+    probing_history[0] = probing_now;
   endtask
 
   // A writeback that a probe reported as dirty: its data must be in the array
@@ -1919,6 +1935,9 @@ module tb;
     mshr_rsp_valid_i <= 1'b0;
     probe_req_valid_i <= '0;
     busy_i <= '0;
+    probing_i <= '0;
+    probing_history[0] = '0;
+    probing_history[1] = '0;
     mshr_view_i <= '0;
     victim_view_i <= '0;
     req_shown_valid = 1'b0;
