@@ -94,7 +94,7 @@ module tst_tb_mem_stop #(
       env::fail($sformatf(
                 "memory stop %0d: return of 16 tokens without P, line %h", stop_id_i, msg.addr));
     end
-    if (!poison.exists(msg.addr)) begin
+    if (!poison.exists(msg.addr) && !data_undefined.exists(msg.addr)) begin
       if (!msg.dirty && msg.data != stored_line(msg.addr)) begin
         env::fail($sformatf(
                   "memory stop %0d: clean return of line %h differs from memory (%s)",
@@ -217,6 +217,7 @@ module tst_tb_mem_stop #(
               answers++;
             end else begin
               automatic ring_data_t injected = inject_data_q[stop_id_i].pop_front();
+              env::note_planted(32'(stop_id_i), ring, 1'b1, injected.addr);
               data_out.valid = 1'b1;
               data_out.addr = injected.addr;
               data_out.tokens = injected.tokens;
@@ -256,6 +257,7 @@ module tst_tb_mem_stop #(
                 inject_tok_q[stop_id_i][0].addr
             ) == ring) begin
           automatic ring_tok_t injected = inject_tok_q[stop_id_i].pop_front();
+          env::note_planted(32'(stop_id_i), ring, 1'b0, injected.addr);
           tok_out.valid = 1'b1;
           tok_out.addr = injected.addr;
           tok_out.tokens = injected.tokens;
