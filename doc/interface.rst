@@ -401,6 +401,8 @@ ring. The agent keeps running and later errors are recorded the same way.
 
 ``irq_o`` is high while any ``ERR_STATUS`` bit is set and not masked. When
 several errors arrive in one cycle the capture registers keep the one from the
-lowest-numbered unit. A counter clear wins over event pulses in the same
-cycle, and a counter advances by the number of units pulsing it in a cycle.
+lowest-numbered unit. A counter advances by the number of units pulsing it in
+a cycle, and the pulses are registered first, so a read sees an event from the
+second cycle after its pulse. A counter clear wins over event pulses in the
+same cycle.
 ``ERR_CAPTURE`` and the address registers read 0 while not valid.

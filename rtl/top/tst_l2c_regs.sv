@@ -156,26 +156,48 @@ module tst_l2c_regs #(
   assign irq_o = |(err_status_q & ~err_mask_q);
 
   // Event counters
-  logic       [Counters-1:0] counter_clear;
-  counter_t   [Counters-1:0] counter_q;
-  increment_t [Counters-1:0] increment;
+  // The pulses are registered before they are counted, because several of
+  // them come straight from the ring inputs. A clear also drops the pulses of
+  // its own cycle, so it still wins over them.
+  logic       [Counters-1:0]                 counter_clear;
+  logic       [Counters-1:0][REPORTERS-1:0] pulse_d;
+  logic       [Counters-1:0][REPORTERS-1:0] pulse_q;
+  counter_t   [Counters-1:0]                 counter_q;
+  increment_t [Counters-1:0]                 increment;
 
   assign counter_clear = (write && addr == AddrCounterClear) ? apb_pwdata_i[Counters-1:0] : '0;
 
   always_comb begin
-    increment = '0;
     for (int i = 0; i < REPORTERS; i++) begin
-      increment[0] += increment_t'(events_i[i].hit);
-      increment[1] += increment_t'(events_i[i].miss);
-      increment[2] += increment_t'(events_i[i].snoop_response);
-      increment[3] += increment_t'(events_i[i].forward);
-      increment[4] += increment_t'(events_i[i].eviction);
-      increment[5] += increment_t'(events_i[i].collect);
-      increment[6] += increment_t'(events_i[i].ret);
+      pulse_d[0][i] = events_i[i].hit;
+      pulse_d[1][i] = events_i[i].miss;
+      pulse_d[2][i] = events_i[i].snoop_response;
+      pulse_d[3][i] = events_i[i].forward;
+      pulse_d[4][i] = events_i[i].eviction;
+      pulse_d[5][i] = events_i[i].collect;
+      pulse_d[6][i] = events_i[i].ret;
     end
   end
 
-  // A clear wins over the events of the same cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pulse_q <= '0;
+    end else begin
+      for (int n = 0; n < Counters; n++) begin
+        pulse_q[n] <= counter_clear[n] ? '0 : pulse_d[n];
+      end
+    end
+  end
+
+  always_comb begin
+    increment = '0;
+    for (int n = 0; n < Counters; n++) begin
+      for (int i = 0; i < REPORTERS; i++) begin
+        increment[n] += increment_t'(pulse_q[n][i]);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       counter_q <= '0;

@@ -89,6 +89,7 @@ module tb;
   logic [3:0] m_capture_kind;
   line_addr_t m_capture_addr;
   logic [31:0] m_counter[Counters];
+  logic [31:0] m_pending[Counters];
 
   function automatic logic [31:0] config_word(tst_cfg_t cfg);
     logic [31:0] word = '0;
@@ -109,6 +110,7 @@ module tb;
     m_capture_kind  = '0;
     m_capture_addr  = '0;
     foreach (m_counter[n]) m_counter[n] = '0;
+    foreach (m_pending[n]) m_pending[n] = '0;
   endfunction
 
   // Read value and error response of an address, from the state before the edge
@@ -174,11 +176,16 @@ module tb;
         events[i].hit
       };
     end
+    // A pulse counts at the edge after the next one, and a clear drops the
+    // pulses of its own cycle
     for (int n = 0; n < Counters; n++) begin
       if (do_write && addr == RegCounterClear && data[n]) begin
         m_counter[n] = '0;
+        m_pending[n] = '0;
       end else begin
-        for (int i = 0; i < Reporters; i++) m_counter[n] += 32'(pulses[i][n]);
+        m_counter[n] += m_pending[n];
+        m_pending[n] = '0;
+        for (int i = 0; i < Reporters; i++) m_pending[n] += 32'(pulses[i][n]);
       end
     end
   endfunction
