@@ -301,8 +301,10 @@ the entry, and the holder note it sends leaves the COLLECT with no tokens, so
 the MSHR drops it instead of injecting it.
 
 The evict unit raises a victim message or a COLLECT only in a cycle where the
-line is not busy and the entry is unclaimed, and then holds it until it is
-taken, like every other valid/ready offer. The takers do the busy check: the
+line is in none of snoop stages 1 to 3 and the entry is unclaimed, and then
+holds it until it is taken, like every other valid/ready offer. Stage 0 is the
+arrival cycle of the request, so the unit leaves it to the takers to keep the
+ring inputs off its selection. The takers do the busy check: the
 outbound queue and the MSHR file's COLLECT port refuse the offer while its line
 is in the snoop pipeline. A request that passes while the entry is on offer
 therefore claims the entry and is answered from it, and the taker then takes

@@ -127,13 +127,16 @@ module tst_evict #(
 
 
   // Per-entry status
+  // Stage 0 is the ring's arrival cycle, so it is left out of the busy check
+  // here and only the takers compare against it. An offer raised beside a
+  // request for its line then waits, and is dropped if that request claims it.
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
       prepared[i] = entry_q[i].valid && entry_q[i].invalidated && !entry_q[i].probe_wanted &&
           !entry_q[i].probe_wait && !entry_q[i].capture_wanted && !entry_q[i].capture_wait;
       line_busy[i] = 1'b0;
       for (int r = 0; r < MaxRings; r++) begin
-        for (int s = 0; s < SnoopStages; s++) begin
+        for (int s = 1; s < SnoopStages; s++) begin
           line_busy[i] |= busy_i[r][s].valid && busy_i[r][s].addr == entry_q[i].addr;
         end
       end
@@ -504,6 +507,18 @@ module tst_evict #(
   logic [Entries-1:0] out_send_mask;
   logic [Entries-1:0] collect_send_mask;
   logic [Entries-1:0] same_line;
+  logic [Entries-1:0] line_in_pipe;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      line_in_pipe[i] = 1'b0;
+      for (int r = 0; r < MaxRings; r++) begin
+        for (int s = 0; s < SnoopStages; s++) begin
+          line_in_pipe[i] |= busy_i[r][s].valid && busy_i[r][s].addr == entry_q[i].addr;
+        end
+      end
+    end
+  end
 
   always_comb begin
     out_send_mask = '0;
@@ -534,7 +549,7 @@ module tst_evict #(
   else $error("line taken into two victim entries");
   a_send_not_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ((out_send_mask | collect_send_mask) & line_busy) == '0)
+      ((out_send_mask | collect_send_mask) & line_in_pipe) == '0)
   else $error("victim sent while its line is in the snoop pipeline");
   a_send_prepared :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
