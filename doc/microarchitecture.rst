@@ -373,6 +373,11 @@ taken, both in the same cycle for a hand-on. Holding them would not work,
 because a request for the line that passed while they waited would be recorded
 in the MSHR and change what they carry. The outbound queue and the tag array
 (for each core-side writer) therefore compute their ready without the valid.
+The file raises a push only for a line in no snoop stage, so the queue does
+not compare the push with the busy lines again. Each entry takes its match
+with stages 1 to 3 a cycle early from stages 0 to 2, because every stage holds
+what the stage before it held in the previous cycle, and the file compares
+stage 0 itself.
 
 The hit pipeline follows the same rule for its allocation, the victim
 hand-over that goes with it and its merge. Stage 3 raises them only in a cycle

@@ -7,64 +7,64 @@
 module tst_mshr_entry #(
   parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault
 ) (
-  input  logic                                               clk_i,
-  input  logic                                               rst_ni,
-  input  tst_pkg::stop_id_t                                  stop_id_i,
-  output tst_pkg::mshr_view_t                                view_o,
-  output logic                                               free_o,
-  output logic                                               in_flight_o,
-  output logic                                               ring_o,
-  output tst_pkg::line_addr_t                                addr_o,
+  input logic clk_i,
+  input logic rst_ni,
+  input tst_pkg::stop_id_t stop_id_i,
+  output tst_pkg::mshr_view_t view_o,
+  output logic free_o,
+  output logic in_flight_o,
+  output logic ring_o,
+  output tst_pkg::line_addr_t addr_o,
   // allocation and merge
-  input  logic                                               alloc_i,
-  input  tst_pkg::mshr_alloc_t                               alloc_data_i,
-  input  logic                                               alloc_blocked_i,
-  input  logic                    [   $clog2(CFG.MSHRS)-1:0] alloc_blocker_i,
-  input  logic                    [           CFG.MSHRS-1:0] in_flight_all_i,
-  input  logic                                               merge_i,
-  input  tst_pkg::core_id_t                                  merge_id_i,
-  input  tst_pkg::core_req_kind_e                            merge_kind_i,
+  input logic alloc_i,
+  input tst_pkg::mshr_alloc_t alloc_data_i,
+  input logic alloc_blocked_i,
+  input logic [$clog2(CFG.MSHRS)-1:0] alloc_blocker_i,
+  input logic [CFG.MSHRS-1:0] in_flight_all_i,
+  input logic merge_i,
+  input tst_pkg::core_id_t merge_id_i,
+  input tst_pkg::core_req_kind_e merge_kind_i,
   // events of this entry's ring, already matched to this entry
-  input  tst_pkg::mshr_take_t                                take_tok_i,
-  input  tst_pkg::mshr_take_t                                take_data_i,
-  input  tst_pkg::mshr_record_t                              record_i,
-  input  tst_pkg::mshr_holder_t                              holder_i,
-  input  tst_pkg::req_back_t                                 req_back_i,
-  input  tst_pkg::busy_line_t     [tst_pkg::SnoopStages-1:0] busy_i,
+  input tst_pkg::mshr_take_t take_tok_i,
+  input tst_pkg::mshr_take_t take_data_i,
+  input tst_pkg::mshr_record_t record_i,
+  input tst_pkg::mshr_holder_t holder_i,
+  input tst_pkg::req_back_t req_back_i,
+  input tst_pkg::busy_line_t [tst_pkg::MaxRings-1:0][tst_pkg::SnoopStages-1:0] busy_i,
   // request injection
-  output logic                                               inject_req_o,
-  input  logic                                               inject_done_i,
+  output logic inject_req_o,
+  input logic inject_done_i,
   // outbound push and tag write, performed together
-  output logic                                               push_req_o,
-  output tst_pkg::out_desc_t                                 push_o,
-  output logic                                               tag_req_o,
-  output tst_pkg::tag_update_t                               tag_o,
-  input  logic                                               out_done_i,
+  output logic push_req_o,
+  output tst_pkg::out_desc_t push_o,
+  output logic tag_req_o,
+  output tst_pkg::tag_update_t tag_o,
+  input logic out_done_i,
   // L1 response
-  output logic                                               rsp_req_o,
-  output tst_pkg::core_id_t                                  rsp_id_o,
-  output tst_pkg::grant_e                                    rsp_grant_o,
-  output logic                                               rsp_has_data_o,
-  input  logic                                               rsp_done_i,
-  input  tst_pkg::grant_e                                    rsp_done_grant_i,
+  output logic rsp_req_o,
+  output tst_pkg::core_id_t rsp_id_o,
+  output tst_pkg::grant_e rsp_grant_o,
+  output logic rsp_has_data_o,
+  input logic rsp_done_i,
+  input tst_pkg::grant_e rsp_done_grant_i,
   // L1 probe
-  output logic                                               probe_req_o,
-  output tst_pkg::probe_kind_e                               probe_kind_o,
-  input  logic                                               probe_locked_i,
-  input  logic                                               probe_sent_i,
-  input  logic                                               probe_done_i,
-  input  tst_pkg::probe_kind_e                               probe_done_kind_i,
-  input  logic                                               probe_had_copy_i,
-  input  logic                                               probe_dirty_i,
+  output logic probe_req_o,
+  output tst_pkg::probe_kind_e probe_kind_o,
+  input logic probe_locked_i,
+  input logic probe_sent_i,
+  input logic probe_done_i,
+  input tst_pkg::probe_kind_e probe_done_kind_i,
+  input logic probe_had_copy_i,
+  input logic probe_dirty_i,
   // data array
-  output logic                                               fill_req_o,
-  input  logic                                               fill_done_i,
-  output logic                                               load_req_o,
-  input  logic                                               load_sent_i,
-  input  logic                                               load_data_i,
+  output logic fill_req_o,
+  input logic fill_done_i,
+  output logic load_req_o,
+  input logic load_sent_i,
+  input logic load_data_i,
   // errors
-  output logic                                               err_overflow_o,
-  output logic                                               err_unexpected_o
+  output logic err_overflow_o,
+  output logic err_unexpected_o
 );
 
   import tst_pkg::*;
@@ -145,19 +145,37 @@ module tst_mshr_entry #(
 
   // Busy line compare on the registered stages. The file holds back an offer
   // whose line is in stage 0, which is this cycle's ring input.
+  // Each stage holds in this cycle what the stage before it held in the last,
+  // so the match with stages 1 to 3 is taken a cycle early from stages 0 to 2
+  // and the line the entry holds from the next edge on. That keeps the address
+  // compare off the paths from the entry through the file's arbiters. A line
+  // is only ever in its own ring's pipeline, so both rings are searched.
   logic busy_match;
+  logic busy_match_d;
+  logic busy_match_q;
   logic busy_any;
 
   always_comb begin
-    busy_match = 1'b0;
-    for (int s = 1; s < SnoopStages; s++) begin
-      if (busy_i[s].valid && busy_i[s].addr == addr_q) begin
-        busy_match = 1'b1;
+    busy_match_d = 1'b0;
+    for (int r = 0; r < MaxRings; r++) begin
+      for (int s = 0; s < SnoopStages - 1; s++) begin
+        if (busy_i[r][s].valid && busy_i[r][s].addr == addr_d) begin
+          busy_match_d = 1'b1;
+        end
       end
     end
   end
 
-  assign busy_any = busy_match || (busy_i[0].valid && busy_i[0].addr == addr_q);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_match_q <= 1'b0;
+    end else begin
+      busy_match_q <= busy_match_d;
+    end
+  end
+
+  assign busy_match = busy_match_q;
+  assign busy_any   = busy_match || (busy_i[ring_q][0].valid && busy_i[ring_q][0].addr == addr_q);
 
   // Takes of this cycle, decided by the stop in the last one
   logic tok_hit;
@@ -738,6 +756,20 @@ module tst_mshr_entry #(
   a_out_when_asked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_done_i |-> (push_req_o || tag_req_o))
   else $error("tst_mshr_entry: push or tag write without a request");
+  logic busy_match_now;
+
+  always_comb begin
+    busy_match_now = 1'b0;
+    for (int s = 1; s < SnoopStages; s++) begin
+      if (busy_i[ring_q][s].valid && busy_i[ring_q][s].addr == addr_q) begin
+        busy_match_now = 1'b1;
+      end
+    end
+  end
+
+  a_busy_match_early :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) busy_match == busy_match_now)
+  else $error("tst_mshr_entry: early busy match disagrees with the stages");
   a_no_busy_out :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (push_req_o || tag_req_o || inject_req_o) |-> !busy_match)

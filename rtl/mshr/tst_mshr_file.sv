@@ -167,7 +167,7 @@ module tst_mshr_file #(
       .record_i         (record),
       .holder_i         (holder),
       .req_back_i       (req_back_i[ring]),
-      .busy_i           (busy_i[ring]),
+      .busy_i           (busy_i),
       .inject_req_o     (inject_req[i]),
       .inject_done_i    (inject_done[i]),
       .push_req_o       (push_req[i]),

@@ -99,23 +99,21 @@ module tst_snoop_outq #(
   endfunction
 
   // MSHR and evict pushes share the cycles the pipeline leaves free, and wait
-  // while their line is in the pipeline (local order)
+  // while their line is in the pipeline (local order). The MSHR file raises a
+  // push only for a line outside the pipeline, so only the evict unit's held
+  // offers are compared here. That keeps the busy compare off the MSHR file's
+  // path from its arbiter through this ready and back.
   logic open_room;
-  logic mshr_busy;
   logic evict_busy;
   logic mshr_ok;
   logic evict_ok;
   logic mshr_grant;
   logic evict_grant;
 
-  assign open_room = open_free_count_i > OpenBits'(tst_snoop_pkg::OpenReserve);
-  always_comb begin
-    mshr_busy  = line_busy(mshr_out_i.addr);
-    evict_busy = line_busy(evict_out_i.addr);
-  end
-
-  assign mshr_ok  = (!mergeable(mshr_out_i) || open_room) && !mshr_busy;
-  assign evict_ok = open_room && !evict_busy;
+  assign open_room  = open_free_count_i > OpenBits'(tst_snoop_pkg::OpenReserve);
+  assign evict_busy = line_busy(evict_out_i.addr);
+  assign mshr_ok    = !mergeable(mshr_out_i) || open_room;
+  assign evict_ok   = open_room && !evict_busy;
 
   always_comb begin
     mshr_out_ready_o  = 1'b0;
@@ -245,7 +243,9 @@ module tst_snoop_outq #(
 `ifndef SYNTHESIS
   logic left_group_held;
   logic push_group_full;
+  logic mshr_busy;
   always_comb begin
+    mshr_busy       = line_busy(mshr_out_i.addr);
     left_group_held = held_q[queued_group(data_left_addr_i)] != '0;
     push_group_full = held_q[queued_group(push_o.desc.addr)] == HeldBits'(Depth);
   end

@@ -89,6 +89,21 @@ module snoop_harness #(
   error_event_t                       error;
   event_pulses_t                      events;
 
+  // The MSHR file raises a push only while its line is outside the snoop
+  // pipeline, and the queue leaves that check to it. The stand-in's pending
+  // push is therefore shown only in such cycles.
+  logic mshr_line_busy;
+  logic mshr_offer;
+
+  always_comb begin
+    mshr_line_busy = 1'b0;
+    for (int s = 0; s < SnoopStages; s++) begin
+      mshr_line_busy |= busy[s].valid && busy[s].addr == mshr_out.addr;
+    end
+  end
+
+  assign mshr_offer = mshr_out_valid && !mshr_line_busy;
+
   tst_snoop_engine #(
     .CFG (CFG),
     .RING(RING)
@@ -118,7 +133,7 @@ module snoop_harness #(
     .mshr_view_i        (mshr_view),
     .mshr_record_o      (mshr_record),
     .mshr_holder_o      (mshr_holder),
-    .mshr_out_valid_i   (mshr_out_valid),
+    .mshr_out_valid_i   (mshr_offer),
     .mshr_out_i         (mshr_out),
     .mshr_out_ready_o   (mshr_out_ready),
     .victim_view_i      (victim_view),
@@ -1047,7 +1062,7 @@ module snoop_harness #(
         if (u_dut.push_valid) begin
           $display("    push line %0d prio %0b turn %0b mshr %0b evict %0b open %0b/%0d",
                    find_line(u_dut.push.desc.addr), u_dut.push.desc.prio, u_dut.push.turn,
-                   mshr_out_valid && mshr_out_ready, evict_out_valid && evict_out_ready,
+                   mshr_offer && mshr_out_ready, evict_out_valid && evict_out_ready,
                    u_dut.push.open_valid, u_dut.push.open_idx);
         end
         $display("    s1 %0b lookup %0b give %0d st %0d ret_sum %0d absorb %0d hit %b",
@@ -1151,7 +1166,7 @@ module snoop_harness #(
 
 
       // Unit pushes accepted this cycle
-      if (mshr_out_valid && mshr_out_ready) begin
+      if (mshr_offer && mshr_out_ready) begin
         int line;
         int id;
         line = find_line(mshr_out.addr);
