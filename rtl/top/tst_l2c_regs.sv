@@ -159,11 +159,11 @@ module tst_l2c_regs #(
   // The pulses are registered before they are counted, because several of
   // them come straight from the ring inputs. A clear also drops the pulses of
   // its own cycle, so it still wins over them.
-  logic       [Counters-1:0]                 counter_clear;
+  logic       [Counters-1:0]                counter_clear;
   logic       [Counters-1:0][REPORTERS-1:0] pulse_d;
   logic       [Counters-1:0][REPORTERS-1:0] pulse_q;
-  counter_t   [Counters-1:0]                 counter_q;
-  increment_t [Counters-1:0]                 increment;
+  counter_t   [Counters-1:0]                counter_q;
+  increment_t [Counters-1:0]                increment;
 
   assign counter_clear = (write && addr == AddrCounterClear) ? apb_pwdata_i[Counters-1:0] : '0;
 
