@@ -318,8 +318,10 @@ the entry, and the holder note it sends leaves the COLLECT with no tokens, so
 the MSHR drops it instead of injecting it.
 
 The evict unit raises a victim message or a COLLECT only in a cycle where the
-line is not busy and the entry is unclaimed, and then holds it until it is
-taken, like every other valid/ready offer. The takers do the busy check: the
+line is in none of snoop stages 1 to 3 and the entry is unclaimed, and then
+holds it until it is taken, like every other valid/ready offer. Stage 0 is the
+arrival cycle of the request, so the unit leaves it to the takers to keep the
+ring inputs off its selection. The takers do the busy check: the
 outbound queue and the MSHR file's COLLECT port refuse the offer while its line
 is in the snoop pipeline. A request that passes while the entry is on offer
 therefore claims the entry and is answered from it, and the taker then takes
@@ -388,6 +390,11 @@ taken, both in the same cycle for a hand-on. Holding them would not work,
 because a request for the line that passed while they waited would be recorded
 in the MSHR and change what they carry. The outbound queue and the tag array
 (for each core-side writer) therefore compute their ready without the valid.
+The file raises a push only for a line in no snoop stage, so the queue does
+not compare the push with the busy lines again. Each entry takes its match
+with stages 1 to 3 a cycle early from stages 0 to 2, because every stage holds
+what the stage before it held in the previous cycle, and the file compares
+stage 0 itself.
 
 The hit pipeline follows the same rule for its allocation, the victim
 hand-over that goes with it and its merge. Stage 3 raises them only in a cycle
