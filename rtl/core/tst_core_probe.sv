@@ -189,12 +189,12 @@ module tst_core_probe #(
   // A snoop engine's probe can wait in its outbound queue while the way is
   // handed to the evict unit and refilled. A victim message of the line leaves
   // after the snoop's answer, so the entry still shows the move at the take.
-  function automatic logic handed_over(probe_req_t req);
+  function automatic logic handed_over(line_addr_t addr, way_idx_t way);
     logic found;
     found = 1'b0;
     for (int v = 0; v < CFG.VICTIMS; v++) begin
-      found |= victim_view_i[v].valid && (victim_view_i[v].addr == req.addr) &&
-          (victim_view_i[v].way == req.way);
+      found |= victim_view_i[v].valid && (victim_view_i[v].addr == addr) &&
+          (victim_view_i[v].way == way);
     end
     return found;
   endfunction
@@ -202,7 +202,8 @@ module tst_core_probe #(
   always_comb begin
     for (int p = 0; p < Probers; p++) begin
       offer_refilled[p] = refills(fill_i, probe_req_i[p].addr, probe_req_i[p].way);
-      offer_moved[p] = snoop_prober(prober_idx_t'(p)) && handed_over(probe_req_i[p]);
+      offer_moved[p] = snoop_prober(prober_idx_t'(p)) &&
+          handed_over(probe_req_i[p].addr, probe_req_i[p].way);
     end
     for (int i = 0; i < PROBE_ENTRIES; i++) begin
       refilled[i] = refills(fill_i, entry_q[i].addr, entry_q[i].way);
