@@ -70,7 +70,12 @@ Configurations
 --------------
 
 ``CFG`` is a compile-time parameter, so each ring is its own test directory
-with its own configuration package.
+with its own configuration package. Together the directories cover the eight
+builds (one or two rings, exclusive grant on or off, 512 or 16 sets), which
+``make lint`` and ``make elab`` also check through ``lint/tst_l2c_builds_pkg.sv``.
+A full-size four-agent ring costs about 300 CPU seconds and over 1 GB to build
+in Verilator, so the three full-size option directories run in the second
+simulator only, and the same options run in both simulators with 16 sets.
 
 .. list-table::
    :header-rows: 1
@@ -95,6 +100,23 @@ with its own configuration package.
      - as ``four_agents``
      - 4
      - ``TstCfgSmall`` with ``EXCLUSIVE_GRANT`` = 0
+   * - ``dv/top/four_agents_one_ring_no_exclusive``
+     - as ``four_agents``
+     - 4
+     - ``TstCfgSmall`` with ``RING_COUNT`` = 1 and ``EXCLUSIVE_GRANT`` = 0
+   * - ``dv/top/full_size_one_ring``
+     - 16: agents 0, 1, 3 and 4, memory stops 7 and 15, pass-through
+       elsewhere
+     - 4
+     - ``TstCfgDefault`` with ``RING_COUNT`` = 1, second simulator only
+   * - ``dv/top/full_size_no_exclusive``
+     - as ``full_size_one_ring``
+     - 4
+     - ``TstCfgDefault`` with ``EXCLUSIVE_GRANT`` = 0, second simulator only
+   * - ``dv/top/full_size_one_ring_no_exclusive``
+     - as ``full_size_one_ring``
+     - 4
+     - ``TstCfgDefault`` with both changes, second simulator only
    * - ``dv/top/full_ring``
      - 16: memory stops 7 and 15, agents everywhere else
      - 14
@@ -116,7 +138,9 @@ handshake. A test prints ``TEST PASSED`` and calls ``$finish`` only when no
 check failed. Any failed check calls ``$error``, and the test ends with
 ``$fatal``. An operation that does not complete within 20,000 cycles, or a
 ring that does not drain within 20,000 cycles, also ends the test with
-``$fatal``.
+``$fatal``. A directory's tests start as soon as it is built, a test name
+listed twice in one directory fails, and ``skip_simulators`` names the
+simulators a directory does not build in, with the reason as a comment.
 
 The Verilator runs start from a random state (``+verilator+rand+reset+2`` on
 every line of ``tests.list``, with the build made with ``--x-initial unique``).
