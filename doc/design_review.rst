@@ -352,9 +352,13 @@ Rows marked open are listed in the README's known issues.
        leaves up to 8 cycles after the probe answer with one data slot in
        four free.
      - moderate
-     - Open. Two cycles turn the probe answer into the done signal and one
-       wakes the descriptor.
-     - ``full_ring/snoop_probe_latency`` (known issue)
+     - The probe service gives a snoop engine its done pulse in the cycle
+       after the L1's last answer beat, the data array lays a probe beat that
+       still waits for its write over snoop reads of its line, and the
+       answer's slot wakes in the done cycle.
+     - ``full_ring/snoop_probe_latency``,
+       ``full_ring_small/snoop_probe_latency``, ``dv/unit/core_port``,
+       ``dv/unit/snoop_engine``
    * - F20
      - Verilator from a random start state. The ring stop's registered take
        starts set, sees no reset edge and shows a take in reset.
@@ -378,3 +382,61 @@ Rows marked open are listed in the README's known issues.
      - Open. The probe queue must export its lines as hazards or watch the
        tag array's fills.
      - ``dv/unit/core_port`` test ``random_3`` showed it once
+   * - F23
+     - A data message with count 0 passes every stop, becomes a return at
+       its fdest and trips the return buffer's assertion.
+     - moderate
+     - The count includes P, and every agent stop removes a message of
+       either subring with count 0 as ``ERR_TOKEN_COUNT``.
+     - ``four_agents/err_data_no_tokens``, ``dv/unit/ring_stop`` directed
+   * - F24
+     - A data message with P reaches its fdest untaken while its dest names
+       the line's memory stop, and goes on instead of raising
+       ``ERR_PRIO_RETURN``.
+     - minor
+     - The P-return check no longer looks at dest.
+     - ``four_agents/err_prio_return``, ``dv/unit/ring_stop`` directed
+   * - F25
+     - A buffered return is absorbed into a line that holds 16 tokens, or a
+       snoop answer gathers more than 16 from the tags, the victim entry and
+       the returns. The wrong error kind is raised, an assertion fires and a
+       malformed descriptor is sent.
+     - moderate
+     - The line or answer is held at 16 and ``ERR_MERGE_OVERFLOW`` is raised.
+       The assertion now checks only the tag write, which the design bounds
+       itself.
+     - ``four_agents/err_overflow_return``, ``dv/unit/snoop_engine``
+       ``overflow``
+   * - F26
+     - A miss takes a dirty data message without P and keeps the dirty bit,
+       so a clean-looking line is dirty without P.
+     - serious
+     - The dirty bit of a message without P is dropped and
+       ``ERR_UNEXPECTED_MESSAGE`` is raised.
+     - ``four_agents/err_unexpected_dirty``, ``dv/unit/mshr_file`` errors
+   * - F27
+     - Two errors found by one unit in one cycle (a stop's token and data
+       subrings, or an overflow beside an unexpected message) record only one.
+     - minor
+     - The second is reported in the next cycle.
+     - ``dv/unit/ring_stop`` directed, ``dv/unit/mshr_file`` errors
+   * - F28
+     - ``four_agents_one_ring/random_bp_6``. A snoop probe waits in its
+       outbound queue while its way is handed to the eviction unit and
+       refilled, and its L1-bit write clears the new line's L1-unique bit.
+     - serious
+     - A probe whose way was handed over is marked stale when it is taken,
+       and its L1-bit write is dropped.
+     - ``dv/unit/core_port`` ``probe_after_hand_over``,
+       ``four_agents_one_ring/random_bp_6``
+   * - F29
+     - ``rsp_backpressure_snoop``. While the L1 holds ``core_rsp_ready`` low,
+       a queued probe of the held response's line blocks every later probe,
+       and once the four-entry queue is full the probers too, so snoops of
+       other lines wait for the L1.
+     - moderate
+     - Open. Every prober matches done pulses to its probes in asking order,
+       so the fix needs a tag on each probe and its done pulse, entries that
+       retire in issue order, and per-line order kept at issue.
+     - ``four_agents/rsp_backpressure_snoop`` in the four small builds,
+       ``dv/unit/core_port`` ``probe_past_held`` (known issues)
