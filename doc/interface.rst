@@ -406,7 +406,8 @@ ring. The agent keeps running and later errors are recorded the same way.
 several errors arrive in one cycle the capture registers keep the one from the
 lowest-numbered unit. A unit that finds two errors in one cycle (the token and
 data subrings of a stop, or a merge overflow beside an unexpected message in
-the MSHRs) reports the second one in the next cycle. A counter clear wins over
-event pulses in the same cycle, and a counter advances by the number of units
-pulsing it in a cycle.
+the MSHRs) reports the second one in the next cycle. A counter advances by the
+number of units pulsing it in a cycle, and the pulses are registered first, so
+a read sees an event from the second cycle after its pulse. A counter clear
+wins over event pulses in the same cycle.
 ``ERR_CAPTURE`` and the address registers read 0 while not valid.
