@@ -425,6 +425,96 @@ Four agents (``dv/top/four_agents``)
        store every 4 cycles, while its L1 hits on 8 other lines.
      - Every hit returns its first beat exactly 8 cycles after acceptance,
        192 token answers are seen and at least 16 hits overlap one.
+   * - ``no_exclusive_upgrade``
+     - Stop 0's L1 holds a shared copy while its L2 holds all 16 tokens, clean
+       or dirty (from a load without the exclusive grant, from stop 1's read
+       and a set fill with it). Stop 0 stores, stop 3 reads in the dirty
+       round, then stop 4 stores. In all four small builds.
+     - The upgrade is one dataless beat granted unique 8 cycles after
+       acceptance, with no ring request for the line. The read gets a
+       ``PROBE_DOWNGRADE`` answered dirty, the writer's ``PROBE_INVALIDATE``
+       finds the copy, and both see stop 0's store.
+   * - ``exclusive_grant``
+     - A read-shared answered with all 16 tokens in the L2, from memory, from
+       stop 1's victim entry (met while memory stop 5 fills the data slots of
+       stops 0 and 1, at 4 offsets) and merged behind another read-shared.
+       Then a store and a read from stop 4. In every build.
+     - Granted unique with ``EXCLUSIVE_GRANT`` and shared without. The store
+       is an L1 hit with no ``core_req``, or the local upgrade. The merged
+       read is answered after a ``PROBE_INVALIDATE``, and stop 4 sees the
+       store.
+   * - ``upgrade_vs_probe``
+     - Stop 1 holds P and 15 tokens, stop 0 one token and a shared copy. Stop
+       0 upgrades while stop 3 or stop 1 stores, at offsets -4 to +12, with
+       fixed L1 timing and again with random probe, store and response
+       delays.
+     - The answer carries data exactly when a probe collected stop 0's copy
+       first, both stores are performed, every agent reads the later one and
+       both outcomes occur.
+   * - ``rsp_backpressure_snoop``
+     - Stop 0's L1 holds ``core_rsp_ready`` low for 300 or 600 cycles with a
+       store hit and a read miss pending. Stop 4 stores to both lines while
+       stops 1 and 3 use 8 other lines of stop 0, half with L1 copies.
+     - No probe of a line with an open response, the other lines finish while
+       ready is low, and everything completes. Known issue (design review
+       F29).
+   * - ``victims_full``
+     - Stop 0 owns every way of the 8 ring-0 sets, memory stop 5 fills every
+       data slot of stops 0 and 1, stop 0 misses twice per set and other
+       agents use the old lines. Also in the one-ring builds.
+     - At least ``VICTIMS`` victims wait at once (counted from the ring as
+       first misses sent less old lines gone), a request meets a waiting
+       victim, and every value is the latest.
+   * - ``evict_offer_wait``
+     - A COLLECT victim's offer waits because all 16 MSHRs are taken while
+       another agent's read or write makes its line busy and claims the entry.
+     - Both eviction-offer cover points of the COLLECT path are hit and every
+       value is the latest.
+   * - ``evict_return_wait``
+     - A return offer waits behind a stream of snoop answers, sweeping the
+       eviction delay and the access offset over 48 rounds.
+     - Both eviction-offer cover points of the return path are hit and every
+       value is the latest.
+   * - ``err_token_count``, ``err_data_no_tokens``
+     - Token messages with count 0, 17 to 31, and 16 with P, data messages
+       with count 0 (P clear or set, clean or dirty) and 17 to 31, each sent
+       to the second agent downstream. Also in ``one_agent``.
+     - The first agent removes the message and records
+       ``ERR_PRIO_ON_TOKEN_RING`` for a well-counted P on the token subring
+       and ``ERR_TOKEN_COUNT`` otherwise, with the line captured.
+   * - ``err_capture``
+     - Two error kinds without a clear, then a kind masked before it happens.
+     - The capture keeps the first error until ``ERR_STATUS`` is all clear,
+       and a masked error is recorded with ``irq_o`` low.
+   * - ``err_prio_return``
+     - A data message with P whose fdest is an agent with no miss for the
+       line, in four forms, and a 16-token return with P to home.
+     - ``ERR_PRIO_RETURN`` at the fdest only, the holder still hands exactly
+       16, and the return raises nothing.
+   * - ``err_overflow_miss``, ``err_overflow_early``, ``err_overflow_return``
+     - Extra tokens sent behind memory's answer to a store and to a load,
+       before it, or as a return to a whole-line holder.
+     - ``ERR_MERGE_OVERFLOW`` at the miss or holder, which keeps 16 and later
+       hands exactly 16.
+   * - ``err_unexpected_p``, ``err_unexpected_dirty``
+     - A planted P behind the real one, and a dirty data message without P
+       taken by a read miss.
+     - ``ERR_UNEXPECTED_MESSAGE`` at the reader, and the dirty bit is
+       dropped.
+   * - ``err_l1_answer``, ``err_l1_writeback``
+     - Probe answers with no probe waiting, clean with two beats, dirty with
+       one, a second dirty beat without ``last``; writebacks of one beat with
+       ``last``, a second beat without ``last`` or of another line.
+     - ``ERR_L1_PROTOCOL`` with the address the interface page gives, and
+       the line is usable after its next store.
+
+Every error test checks ``ERR_STATUS`` at the recording stop and at no other,
+``ERR_CAPTURE``, ``ERR_ADDR_LO`` and ``ERR_ADDR_HI``, ``irq_o`` under
+``ERR_MASK`` and after the clear, and then runs a store, a writeback and loads
+on another line through the reference model. Planted tokens count as a
+surplus on their line until a stop drops them, so conservation stays checked.
+The four small builds run the error, grant and evict tests, and the full-size
+option directories run the directed tests that their options change.
 
 Full ring (``dv/top/full_ring``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -497,6 +587,22 @@ reach from the ports.
      - Half the data offers take their line a cycle after the slot, and a
        home slot is reserved while a snooped request is in stage 0 or 1,
        both against the bench's reference model.
+   * - ``core_port/probe_after_hand_over``
+     - A snoop's probe reaches the port after its way was handed to the evict
+       unit and refilled. The new line's L1 bits are unchanged.
+   * - ``core_port/probe_behind_queue``
+     - A snoop's probe waits behind five others while a miss in its set picks
+       the line's way. The allocation waits until the probe is done.
+   * - ``core_port/probe_past_held``
+     - With a response of line A held, probes of other lines from every
+       prober reach the L1 and are done. Known issue (design review F29).
+   * - ``core_port/l1_errors``
+     - Every broken L1 beat raises ``ERR_L1_PROTOCOL`` with its address. The
+       bench also checks that a snoop's probe is done in the cycle after the
+       L1's last beat and that its dirty data is in the array or forwarded.
+   * - ``snoop_engine/overflow``, ``mshr_file/errors``, ``ring_stop`` directed
+     - Each error kind of the unit, including two in one cycle, is raised
+       with the table's outcome.
 
 Targets
 -------
@@ -565,11 +671,12 @@ Each test prints one ``cover NAME COUNT`` line per cover point that it hit.
      - monitor, an agent's answer by what it carries
    * - ``answer with store-pending``, ``answer with fdest beyond dest``
      - monitor
-   * - ``victim home with all tokens``, ``data message home``, ``tokens home``
+   * - ``victim home with all tokens``, ``tokens home``
      - monitor, an agent's message to a memory stop
    * - ``copy take``, ``return formed``
-     - monitor, a message that leaves a stop one token lighter or with dest
-       changed to the memory stop
+     - monitor, a message that leaves a stop one token lighter, or with dest
+       and fdest changed to the memory stop (checked to carry no P and no
+       store-pending)
    * - ``home slot reserved``
      - monitor, an agent sets a want bit
    * - ``probe PROBE_INVALIDATE``, ``probe PROBE_DOWNGRADE``,
@@ -578,6 +685,14 @@ Each test prints one ``cover NAME COUNT`` line per cover point that it hit.
    * - ``read-shared granted unique``, ``read-shared granted shared``,
        ``dataless upgrade grant``, ``upgrade answered with data``
      - L1 model
+   * - ``upgrade completed in the L2``, ``store hit after an exclusive
+       grant``, ``all 16 tokens from another agent``, ``merged read-shared
+       over all 16 tokens``, ``victim buffer full``, ``request met a waiting
+       victim``
+     - the grant and victim tests
+   * - ``evict COLLECT offer`` and ``evict return offer`` (waited, dropped)
+     - the evict tests, from the eviction unit's offer signals (cover points
+       only)
 
 Protocol counterexample tests
 -----------------------------
@@ -803,6 +918,8 @@ Measured figures, all from the other simulator with seed 1:
 Not covered yet
 ---------------
 
-Cover points are counted per test and are not merged across runs. The
-eviction unit's handling of an offer that waits for a busy line, or is dropped
-after a claim, is reached by its unit tests only.
+Cover points are counted per test and are not merged across runs. Line and
+branch coverage is not measured yet. The ``ERR_MERGE_OVERFLOW`` case of a
+snoop answer gathering more than 16 tokens from the tags, a victim entry and
+returns is reached by the snoop engine's bench only. The eviction unit's offer
+paths are reached by the two directed evict tests and rarely by random seeds.
