@@ -3103,6 +3103,6 @@ module tst_tb_test #(
   `include "tst_tb_tests_grant.svh"
   `include "tst_tb_tests_evict.svh"
   `include "tst_tb_tests_errors.svh"
-  `include "tst_tb_tests_f22.svh"
+  `include "tst_tb_tests_probe.svh"
 
 endmodule
