@@ -375,13 +375,20 @@ Rows marked open are listed in the README's known issues.
        checks that rule on its own offers.
      - ``random_bp_1`` to ``random_bp_8`` in the three four-agent builds
    * - F22
-     - A miss allocates its line while a snoop's probe of that line still
-       waits in its prober's queue, so two ways carry the line with
-       L1-present set for a few cycles.
-     - moderate
-     - Open. The probe queue must export its lines as hazards or watch the
-       tag array's fills.
-     - ``dv/unit/core_port`` test ``random_3`` showed it once
+     - A snoop's downgrade probe waits in the outbound queue, or behind other
+       probes, where the core port cannot see it. A miss hands the line's way
+       to the evict unit and the new line fills it first, so the late probe's
+       L1-bit write clears the new line's L1-unique bit and another agent's
+       read of the new line misses the L1's store. A miss for the probed
+       line could also take a second way while the first still has
+       L1-present set.
+     - serious
+     - The outbound queue counts each line group's probes until the probe
+       service takes them and exports a registered bit per group. Stage 3 of
+       the hit pipeline holds a miss or merge while its line's or victim's
+       group bit is set, and hits keep their latency.
+     - ``four_agents/queued_probe_victim``, ``dv/unit/core_port``
+       ``probe_behind_queue`` and ``random_3``
    * - F23
      - A data message with count 0 passes every stop, becomes a return at
        its fdest and trips the return buffer's assertion.

@@ -465,6 +465,11 @@ Four agents (``dv/top/four_agents``)
      - At least ``VICTIMS`` victims wait at once (counted from the ring as
        first misses sent less old lines gone), a request meets a waiting
        victim, and every value is the latest.
+   * - ``queued_probe_victim``
+     - Fourteen downgrades ahead of one line's keep its probe in stop 0's
+       outbound queue while a store misses in its set and picks its way.
+     - The GETM leaves only after the L1 answers that probe, and later reads
+       and writes of both lines match the reference model.
    * - ``evict_offer_wait``
      - A COLLECT victim's offer waits because all 16 MSHRs are taken while
        another agent's read or write makes its line busy and claims the entry.
