@@ -449,7 +449,9 @@ module tst_mshr_file #(
     assign handon_here[r] = tag_valid && tag_push && 32'(tag_ring) == r;
     assign out_idx[r] = handon_here[r] ? tag_idx : fwd_idx[r];
     assign out_o[r] = push_desc[out_idx[r]];
-    assign out_valid_o[r] = (handon_here[r] ? tag_upd_valid_o : fwd_valid[r] && out_ready_i[r]) &&
+    // A hand-on's push takes the terms of its tag write from this ring alone,
+    // which keeps the other ring's ready and stage 0 off this ring's push
+    assign out_valid_o[r] = (handon_here[r] ? tag_upd_ready_i : fwd_valid[r]) && out_ready_i[r] &&
         !in_stage0(
         busy_i[r][0], out_o[r].addr
     );
