@@ -363,9 +363,10 @@
   //
   // Stop 1 holds P and 15 tokens, stop 0 one token and a shared L1 copy. Stop
   // 0 stores (an upgrade) while stop 3, or stop 1 itself, stores -4 to 12
-  // cycles later. Whenever a probe collected stop 0's copy before the upgrade's
-  // answer, the answer must carry data; otherwise it is one dataless beat. Both
-  // stores are performed, and every agent then reads the later one.
+  // cycles later, with the L1s on fixed timing and then with random delays.
+  // Whenever a probe collected stop 0's copy before the upgrade's answer, the
+  // answer must carry data; otherwise it is one dataless beat. Both stores
+  // are performed, and every agent then reads the later one.
   // ---------------------------------------------------------------------------
   task automatic test_upgrade_vs_probe();
     int unsigned upgrader = 0;
@@ -373,12 +374,25 @@
     int unsigned with_data = 0;
     int unsigned dataless = 0;
     need_agents(4);
-    for (int unsigned sweep = 0; sweep < 2; sweep++) begin
-      int unsigned rival = sweep == 0 ? 3 : holder;
+    for (int unsigned sweep = 0; sweep < 4; sweep++) begin
+      int unsigned rival = sweep % 2 == 0 ? 3 : holder;
+      string timing = "";
+
+      // The second pair of sweeps delays probe answers and stores at random
+      if (sweep >= 2) begin
+        timing = ", L1 delays";
+        fixed_timing = 1'b0;
+        knob_probe_delay = 50;
+        probe_delay_max = 16;
+        knob_probe_rsp_gap = 20;
+        knob_store_delay = 30;
+        knob_rsp_stall = 20;
+      end
       for (int offset = -4; offset <= 12; offset++) begin
-        line_addr_t addr = env::line_at(int'(offset + 4) % CFG.RING_COUNT, sweep,
+        line_addr_t addr = env::line_at(int'(offset + 4) % CFG.RING_COUNT, sweep % 2,
                                         6200 + 20 * sweep + offset + 4);
-        string what = $sformatf("upgrade against stop %0d's store, offset %0d", rival, offset);
+        string what = $sformatf("upgrade against stop %0d's store%s, offset %0d", rival, timing,
+                                offset);
         int unsigned stores;
         int unsigned upgrade_ticket;
         int unsigned rival_ticket;
@@ -452,6 +466,9 @@
         quiesce();
       end
     end
+    fixed_timing = 1'b1;
+    knob_probe_delay = 0;
+    env::set_backpressure(0);
     $display("upgrade against a store: %0d answers with data, %0d dataless", with_data, dataless);
     if (with_data == 0 || dataless == 0) begin
       env::fail("upgrade against a store: the sweep did not reach both outcomes");
@@ -464,7 +481,8 @@
   // Stop 0's L1 keeps core_rsp_ready low for hundreds of cycles with a store
   // hit (line A1) answered and a read miss (line A2, from stop 1) behind it.
   // Stop 4 stores to both lines, and stops 1 and 3 read and write eight other
-  // lines on both rings that stop 0 holds, half of them with an L1 copy. The other lines'
+  // lines on both rings that stop 0 holds, half of them with an L1 copy. In
+  // the last round the other lines are asked for 100 cycles before A1 and A2. The other lines'
   // operations must complete while the response waits. A1 and A2 keep their
   // tokens at stop 0 until the response is taken and the L1 has answered a
   // probe, and everything completes once ready rises.
@@ -475,8 +493,9 @@
     int unsigned writer = 4;
     int unsigned others[2] = '{1, 3};
     need_agents(4);
-    for (int unsigned round = 0; round < 2; round++) begin
-      int unsigned hold = round == 0 ? 300 : 600;
+    for (int unsigned round = 0; round < 3; round++) begin
+      int unsigned hold = round == 1 ? 600 : 300;
+      bit others_first = round == 2;
       int unsigned ring = round % CFG.RING_COUNT;
       line_addr_t hit_line = env::line_at(ring, 0, 6300 + 16 * round);
       line_addr_t miss_line = env::line_at(ring, 1, 6301 + 16 * round);
@@ -490,7 +509,8 @@
       longint unsigned start;
       longint unsigned ready_cycle;
       result_t result;
-      string what = $sformatf("response held %0d cycles", hold);
+      string what = $sformatf("response held %0d cycles%s", hold,
+                              others_first ? ", other lines first" : "");
 
       // Stop 0 owns A1 and the other lines, stop 1 owns A2
       own_line(owner, hit_line, 1'b0);
@@ -513,11 +533,18 @@
         env::fail($sformatf("%s: the read miss got no token", what));
       end
       cycles(10);
-      hit_rival = env::issue(agent_at(writer), OP_STORE, hit_line);
-      miss_rival = env::issue(agent_at(writer), OP_STORE, miss_line);
+      if (!others_first) begin
+        hit_rival  = env::issue(agent_at(writer), OP_STORE, hit_line);
+        miss_rival = env::issue(agent_at(writer), OP_STORE, miss_line);
+      end
       for (int unsigned index = 0; index < 8; index++) begin
         other_ticket[index] = env::issue(agent_at(others[index%2]),
                                          index % 3 == 0 ? OP_LOAD : OP_STORE, other[index]);
+      end
+      if (others_first) begin
+        cycles(100);
+        hit_rival  = env::issue(agent_at(writer), OP_STORE, hit_line);
+        miss_rival = env::issue(agent_at(writer), OP_STORE, miss_line);
       end
 
       // Other lines complete while the response waits

@@ -49,6 +49,7 @@ module tst_core_port #(
 
   // hazards
   input tst_pkg::busy_line_t [tst_pkg::MaxRings-1:0][tst_pkg::SnoopStages-1:0] busy_i,
+  input tst_pkg::queued_lines_t [tst_pkg::MaxRings-1:0] probing_i,
   input tst_pkg::mshr_view_t [CFG.MSHRS-1:0] mshr_view_i,
   input tst_pkg::victim_view_t [CFG.VICTIMS-1:0] victim_view_i,
 
@@ -77,6 +78,8 @@ module tst_core_port #(
   output logic                      beat_valid_o,
   output tst_pkg::data_beat_write_t beat_o,
   input  logic                      beat_ready_i,
+  output logic                      forward_valid_o,
+  output tst_pkg::data_beat_write_t forward_o,
 
   // probe service, indexed by tst_pkg::prober_e
   input  logic                   [tst_pkg::Probers-1:0] probe_req_valid_i,
@@ -181,6 +184,7 @@ module tst_core_port #(
     .aux_upd_stale_i  (aux_upd_stale),
     .aux_upd_ready_o  (aux_upd_ready),
     .busy_i           (busy_i),
+    .probing_i        (probing_i),
     .mshr_view_i      (mshr_view_i),
     .victim_view_i    (victim_view_i),
     .wb_lines_i       (wb_lines),
@@ -286,6 +290,7 @@ module tst_core_port #(
     .rst_ni(rst_ni),
     .probe_req_valid_i(probe_req_valid_i),
     .probe_req_i(probe_req_i),
+    .victim_view_i(victim_view_i),
     .probe_req_ready_o(probe_req_ready_o),
     .probe_done_o(probe_done_o),
     .probe_valid_o(probe_valid_o),
@@ -333,6 +338,11 @@ module tst_core_port #(
   assign beat_o = take_wb_beat ? wb_beat : probe_beat;
   assign probe_beat_ready = beat_ready_i && !take_wb_beat;
   assign wb_beat_ready = beat_ready_i && take_wb_beat;
+
+  // A probe beat that waits for the port is also shown to snoop reads, because
+  // a snoop engine may read the line once the answer is in
+  assign forward_valid_o = probe_beat_valid;
+  assign forward_o = probe_beat;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -71,6 +71,7 @@ module tst_l2c #(
   // Channels
   busy_line_t  [MaxRings-1:0][SnoopStages-1:0] busy;
   queued_lines_t [MaxRings-1:0]                queued;
+  queued_lines_t [MaxRings-1:0]                probing;
   mshr_view_t  [CFG.MSHRS-1:0]                 mshr_view;
   victim_view_t [CFG.VICTIMS-1:0]              victim_view;
 
@@ -140,6 +141,8 @@ module tst_l2c #(
   logic           beat_valid;
   data_beat_write_t beat;
   logic           beat_ready;
+  logic           forward_valid;
+  data_beat_write_t forward;
   logic           fill_valid;
   data_fill_t     fill;
   logic           fill_ready;
@@ -242,6 +245,7 @@ module tst_l2c #(
         .data_inject_ready_i(data_inject_ready[r]),
         .data_payload_o     (data_payload[r]),
         .queued_o           (queued[r]),
+        .probing_o          (probing[r]),
         .tag_rd_o           (snoop_tag_rd[r]),
         .tag_rd_ways_i      (snoop_tag_ways[r]),
         .tag_wr_o           (snoop_tag_wr[r]),
@@ -274,6 +278,7 @@ module tst_l2c #(
       assign snoop_req[r]                        = '0;
       assign busy[r]                             = '0;
       assign queued[r]                           = '0;
+      assign probing[r]                          = '0;
       assign ret[r]                              = '0;
       assign ret_room[r]                         = 1'b0;
       assign take_tok[r]                         = '0;
@@ -365,6 +370,8 @@ module tst_l2c #(
     .beat_valid_i     (beat_valid),
     .beat_i           (beat),
     .beat_ready_o     (beat_ready),
+    .forward_valid_i  (forward_valid),
+    .forward_i        (forward),
     .capture_valid_i  (capture_valid),
     .capture_i        (capture),
     .capture_ready_o  (capture_ready),
@@ -468,6 +475,7 @@ module tst_l2c #(
     .tag_upd_ready_i  (tag_upd_ready[0]),
     .tag_fill_i       (tag_fill),
     .busy_i           (busy),
+    .probing_i        (probing),
     .mshr_view_i      (mshr_view),
     .victim_view_i    (victim_view),
     .alloc_valid_o    (alloc_valid),
@@ -490,6 +498,8 @@ module tst_l2c #(
     .beat_valid_o     (beat_valid),
     .beat_o           (beat),
     .beat_ready_i     (beat_ready),
+    .forward_valid_o  (forward_valid),
+    .forward_o        (forward),
     .probe_req_valid_i(probe_req_valid),
     .probe_req_i      (probe_req),
     .probe_req_ready_o(probe_req_ready),

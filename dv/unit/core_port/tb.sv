@@ -53,6 +53,7 @@ module tb;
   logic tag_upd_stale_o;
   tag_fill_t tag_fill_i;
   busy_line_t [MaxRings-1:0][SnoopStages-1:0] busy_i;
+  queued_lines_t [MaxRings-1:0] probing_i;
   mshr_view_t [Mshrs-1:0] mshr_view_i;
   victim_view_t [Victims-1:0] victim_view_i;
   logic alloc_valid_o;
@@ -75,6 +76,8 @@ module tb;
   logic beat_valid_o;
   data_beat_write_t beat_o;
   logic beat_ready_i;
+  logic forward_valid_o;
+  data_beat_write_t forward_o;
   logic [Probers-1:0] probe_req_valid_i;
   probe_req_t [Probers-1:0] probe_req_i;
   logic [Probers-1:0] probe_req_ready_o;
@@ -120,6 +123,7 @@ module tb;
     .tag_upd_ready_i  (tag_upd_ready_i),
     .tag_fill_i       (tag_fill_i),
     .busy_i           (busy_i),
+    .probing_i        (probing_i),
     .mshr_view_i      (mshr_view_i),
     .victim_view_i    (victim_view_i),
     .alloc_valid_o    (alloc_valid_o),
@@ -142,6 +146,8 @@ module tb;
     .beat_valid_o     (beat_valid_o),
     .beat_o           (beat_o),
     .beat_ready_i     (beat_ready_i),
+    .forward_valid_o  (forward_valid_o),
+    .forward_o        (forward_o),
     .probe_req_valid_i(probe_req_valid_i),
     .probe_req_i      (probe_req_i),
     .probe_req_ready_o(probe_req_ready_o),
@@ -196,6 +202,7 @@ module tb;
   int unsigned stall_merge = 0;
   int unsigned stall_victim = 0;
   int unsigned stall_rsp = 0;
+  bit hold_rsp = 1'b0;
   int unsigned stall_probe = 0;
   int unsigned stall_mshr_rsp = 0;
   int unsigned rate_req = 0;
@@ -413,6 +420,18 @@ module tb;
 
   int unsigned probes_done = 0;
 
+  // A snoop engine's done pulse comes in the cycle after the answer, and the
+  // L1 bits follow within SnoopBitsCycles
+  localparam int unsigned SnoopBitsCycles = 200;
+
+  typedef struct {
+    probe_req_t req;
+    longint unsigned due;
+  } bits_due_t;
+
+  bits_due_t snoop_bits_due[$];
+  int unsigned snoop_dones = 0;
+
   task automatic ask_probe(int unsigned prober, line_addr_t addr, way_idx_t way, probe_kind_e kind,
                            bit leave);
     prober_item_t item;
@@ -558,6 +577,7 @@ module tb;
     int unsigned delay;
     int unsigned beat;
     bit broken;
+    longint unsigned last_cycle;
   } l1_probe_t;
 
   l1_probe_t l1_probes[$];
@@ -590,6 +610,7 @@ module tb;
       prober_wait[p].delete();
     end
     issue_order.delete();
+    snoop_bits_due.delete();
     for (int r = 0; r < MaxRings; r++) begin
       for (int s = 0; s < SnoopStages; s++) snoop_pipe[r][s].valid = 1'b0;
     end
@@ -712,6 +733,7 @@ module tb;
 
     // Done pulses are checked against the stores before this cycle's writes
     prober_model();
+    check_snoop_bits();
 
     // Beat writes, then tag writes
     if (beat_fire) begin
@@ -962,6 +984,7 @@ module tb;
     if (mshr_of(addr) >= 0) fail("allocation for a line that has an MSHR");
     if (victim_of(addr) >= 0) fail("allocation for a line held by the evict unit");
     if (line_busy_now(addr)) fail("allocation on a busy line");
+    if (probe_pending(addr)) fail($sformatf("allocation for line %h before its probe is done", addr));
     kind = (requests[id].kind == CORE_READ_SHARED) ? ALLOC_GETS : ALLOC_GETM;
     if (alloc_o.kind != kind) fail("allocation of the wrong kind");
     way = find_present(addr);
@@ -1003,6 +1026,9 @@ module tb;
             fail("victim handed over with the wrong line or state");
           end
           if (line_busy_now(victim_o.addr)) fail("victim handed over while busy");
+          if (probe_pending(victim_o.addr)) begin
+            fail($sformatf("victim %h handed over before its probe is done", victim_o.addr));
+          end
           if (owed_of(victim_o.addr) != 0 && !victim_o.state.l1_present) begin
             fail("victim with a response in flight but L1-present clear");
           end
@@ -1033,6 +1059,9 @@ module tb;
       fail("merge into an MSHR that does not take it");
     end
     if (line_busy_now(requests[id].addr)) fail("merge on a busy line");
+    if (probe_pending(requests[id].addr)) begin
+      fail($sformatf("merge for line %h before its probe is done", requests[id].addr));
+    end
     requests[id].committed = 1'b1;
   endtask
 
@@ -1202,6 +1231,7 @@ module tb;
           l1_probes[0].answer.had_copy = bad_rsp.had_copy;
           l1_probes[0].answer.dirty = bad_rsp.dirty;
         end
+        l1_probes[0].last_cycle = cycle;
         answer_log_any.push_back(l1_probes[0]);
         void'(l1_probes.pop_front());
       end
@@ -1209,6 +1239,7 @@ module tb;
       bad_rsp_when  = BAD_NONE;
     end else if (probe_rsp_fire) begin
       if (probe_rsp_i.last) begin
+        l1_probes[0].last_cycle = cycle;
         answer_log_any.push_back(l1_probes[0]);
         void'(l1_probes.pop_front());
       end else begin
@@ -1639,7 +1670,21 @@ module tb;
           if (answer.had_copy && !probe_done_o[p].had_copy) fail("done pulse lost had_copy");
           if (probe_done_o[p].dirty && !answer.dirty) claim_writeback(item.req);
           entry = tag_mem[set_of(item.req.addr)][item.req.way];
-          if (p == int'(PROBER_MSHR) && entry.addr == item.req.addr) begin
+          if (snoop_prober(p)) begin
+            snoop_dones++;
+            if (cycle != logged.last_cycle + 1) begin
+              fail($sformatf("snoop probe of line %h done %0d cycles after the L1's last beat",
+                             item.req.addr, cycle - logged.last_cycle));
+            end
+            if (answer.dirty && !logged.broken && entry.addr == item.req.addr &&
+                forwarded_line(item.req) != answer.data) begin
+              fail($sformatf("dirty probe data of line %h neither in the array nor forwarded",
+                             item.req.addr));
+            end
+            if (entry.addr == item.req.addr) begin
+              snoop_bits_due.push_back('{req: item.req, due: cycle + SnoopBitsCycles});
+            end
+          end else if (p == int'(PROBER_MSHR) && entry.addr == item.req.addr) begin
             // the MSHR writes the L1 bits with its fill, modelled here
             entry.state.l1_unique = 1'b0;
             if (item.req.kind == PROBE_INVALIDATE || !probe_done_o[p].had_copy) begin
@@ -1648,12 +1693,12 @@ module tb;
             if (probe_done_o[p].dirty) entry.state.dirty = 1'b1;
             tag_mem[set_of(item.req.addr)][item.req.way] = entry;
           end
-          if (entry.addr == item.req.addr && (entry.state.l1_unique ||
-              (item.req.kind == PROBE_INVALIDATE && entry.state.l1_present))) begin
+          if (!snoop_prober(p) && l1_bits_left(item.req)) begin
             fail("L1 bits not cleared by the time of the done pulse");
           end
           // After a broken answer the line's data is undefined
-          if (answer.dirty && !logged.broken && entry.addr == item.req.addr && data_mem[set_of(
+          if (!snoop_prober(p) && answer.dirty && !logged.broken && entry.addr == item.req.addr &&
+              data_mem[set_of(
                   item.req.addr
               )][item.req.way] != answer.data) begin
             fail("dirty probe data not in the array by the done pulse");
@@ -1681,11 +1726,58 @@ module tb;
     end
   endtask
 
+  // L1 bits that a snoop engine's probe still has to clear
+  function automatic bit l1_bits_left(probe_req_t req);
+    tag_way_t entry;
+    entry = tag_mem[set_of(req.addr)][req.way];
+    return entry.addr == req.addr && (entry.state.l1_unique ||
+        (req.kind == PROBE_INVALIDATE && entry.state.l1_present));
+  endfunction
+
+  task automatic check_snoop_bits();
+    for (int i = snoop_bits_due.size() - 1; i >= 0; i--) begin
+      if (!l1_bits_left(snoop_bits_due[i].req)) begin
+        snoop_bits_due.delete(i);
+      end else if (cycle > snoop_bits_due[i].due) begin
+        fail($sformatf("L1 bits of line %h not cleared %0d cycles after the snoop's done pulse",
+                       snoop_bits_due[i].req.addr, SnoopBitsCycles));
+        snoop_bits_due.delete(i);
+      end
+    end
+  endtask
+
+  function automatic bit snoop_prober(int p);
+    return p == int'(PROBER_SNOOP0) || p == int'(PROBER_SNOOP1);
+  endfunction
+
+  // The line a snoop read sees now: the array with a waiting probe beat laid over
+  function automatic line_data_t forwarded_line(probe_req_t req);
+    line_data_t line;
+    line = data_mem[set_of(req.addr)][req.way];
+    if (forward_valid_o && forward_o.addr == req.addr && forward_o.way == req.way) begin
+      line[forward_o.beat*BeatBits+:BeatBits] = forward_o.data;
+    end
+    return line;
+  endfunction
+  // The snoop engines show the lines of the probes they still hold as group
+  // bits, from the second cycle after the decision, which is stage 3
+  queued_lines_t [MaxRings-1:0] probing_history[2];
+
   task automatic drive_probers();
+    queued_lines_t [MaxRings-1:0] probing_now;
+    probing_now = '0;
     for (int p = 0; p < Probers; p++) begin
       probe_req_valid_i[p] <= prober_queue[p].size() != 0;
       if (prober_queue[p].size() != 0) probe_req_i[p] <= prober_queue[p][0].req;
     end
+    for (int r = 0; r < MaxRings; r++) begin
+      for (int i = 0; i < prober_queue[PROBER_SNOOP0+r].size(); i++) begin
+        probing_now[r][queued_group(prober_queue[PROBER_SNOOP0+r][i].req.addr)] = 1'b1;
+      end
+    end
+    probing_i <= probing_history[1];
+    probing_history[1] = probing_history[0];
+    probing_history[0] = probing_now;
   endtask
 
   // A writeback that a probe reported as dirty: its data must be in the array
@@ -1718,6 +1810,19 @@ module tb;
     return none;
   endfunction
 
+
+  // A snoop's probe of the line, asked for and not yet done
+  function automatic bit probe_pending(line_addr_t addr);
+    for (int p = PROBER_SNOOP0; p <= PROBER_SNOOP1; p++) begin
+      for (int i = 0; i < prober_queue[p].size(); i++) begin
+        if (prober_queue[p][i].req.addr == addr) return 1'b1;
+      end
+      for (int i = 0; i < prober_wait[p].size(); i++) begin
+        if (prober_wait[p][i].req.addr == addr) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
 
   function automatic bit wb_seen(line_addr_t addr);
     return wb_seen_line.exists(addr);
@@ -1826,7 +1931,7 @@ module tb;
     tag_upd_ready_i <= !chance(stall_tag_write);
     gnt_allow <= !chance(stall_grant);
     beat_ready_i <= !chance(stall_beat);
-    core_rsp_ready_i <= !chance(stall_rsp);
+    core_rsp_ready_i <= !hold_rsp && !chance(stall_rsp);
     merge_ready_i <= !chance(stall_merge);
     any_free = 1'b0;
     for (int m = 0; m < Mshrs; m++) if (!mshr[m].valid) any_free = 1'b1;
@@ -1955,6 +2060,9 @@ module tb;
     mshr_rsp_valid_i <= 1'b0;
     probe_req_valid_i <= '0;
     busy_i <= '0;
+    probing_i <= '0;
+    probing_history[0] = '0;
+    probing_history[1] = '0;
     mshr_view_i <= '0;
     victim_view_i <= '0;
     req_shown_valid = 1'b0;
@@ -2308,6 +2416,113 @@ module tb;
     end
   endtask
 
+  // A snoop engine's probe reaches the port only after its way was handed to
+  // the evict unit and refilled, while the victim entry still waits
+  task automatic test_probe_after_hand_over();
+    line_addr_t a;
+    line_addr_t b;
+    int unsigned done_before;
+    int unsigned waited;
+    a = pool_line(7, 1);
+    b = pool_line(7, 2);
+    install_line(a, 5, make_state(16, 1'b1, 1'b0, 1'b0), golden_of(a));
+    victim_model[0].valid = 1'b1;
+    victim_model[0].addr = a;
+    victim_model[0].way = 5;
+    victim_model[0].state = make_state(16, 1'b1, 1'b0, 1'b0);
+    victim_model[0].step = 2;
+    victim_model[0].delay = 400;
+    victim_model[0].probe_asked = 1'b0;
+    victim_model[0].probe_done = 1'b0;
+    victim_model[0].prepared = 1'b1;
+    wait_cycles(4);
+    install_line(b, 5, make_state(16, 1'b1, 1'b1, 1'b1), golden_of(b));
+    give_l1(b, L1_UNIQUE, 1'b0, golden_of(b));
+    wait_cycles(4);
+
+    done_before = probes_done;
+    ask_probe(PROBER_SNOOP0, a, 5, PROBE_INVALIDATE, 1'b0);
+    waited = 0;
+    while (probes_done == done_before && waited < 300) begin
+      @(posedge clk_i);
+      waited++;
+    end
+    wait_quiet(300);
+    if (probes_done == done_before) fail("probe never completed");
+    if (tag_mem[set_of(b)][5].addr != b || !tag_mem[set_of(b)][5].state.l1_present ||
+        !tag_mem[set_of(b)][5].state.l1_unique) begin
+      fail("probe of a handed-over way cleared another line's L1 bits");
+    end
+  endtask
+
+  // The L1 holds a line unique and dirty, and a snoop's downgrade probe of it
+  // waits in the snoop prober's queue behind five others while the probe
+  // channel is stopped. A miss in the line's set then chooses its way as the
+  // victim. The allocation must wait until that probe is done: handing the
+  // line over earlier lets the fill of the way come before the probe, whose
+  // L1-bit write then lands on the new line.
+  task automatic test_probe_behind_queue();
+    line_addr_t held;
+    line_addr_t fresh;
+    line_addr_t others[5];
+    line_data_t stored;
+    longint unsigned probe_done_cycle;
+    int unsigned done_before;
+    int unsigned waited;
+    rate_store = 0;
+    held = pool_line(4, 0);
+    fresh = pool_line(4, 9);
+    stored = random_line();
+    for (int w = 1; w < Ways; w++) begin
+      install_line(pool_line(4, w), w, make_state(2, 1'b0, 1'b0, 1'b0), golden_of(pool_line(4, w)));
+    end
+    install_line(held, 0, make_state(16, 1'b1, 1'b1, 1'b1), golden_of(held));
+    give_l1(held, L1_UNIQUE, 1'b1, stored);
+    golden[held] = stored;
+    mru_mem[4] = 8'b1111_1110;
+    for (int i = 0; i < 5; i++) begin
+      others[i] = pool_line(i < 2 ? 2 * i : 2 * i + 2, 2 + i);
+      install_line(others[i], 7, make_state(16, 1'b1, 1'b1, 1'b1), golden_of(others[i]));
+      give_l1(others[i], L1_UNIQUE, 1'b0, golden_of(others[i]));
+    end
+    wait_cycles(4);
+
+    // Snoops read every line: a token each, and a downgrade of the L1's copy
+    stall_probe = 100;
+    done_before = probes_done;
+    for (int i = 0; i < 5; i++) begin
+      tag_mem[set_of(others[i])][7].state.tokens = 15;
+      ask_probe(PROBER_SNOOP0, others[i], 7, PROBE_DOWNGRADE, 1'b0);
+    end
+    tag_mem[set_of(held)][0].state.tokens = 15;
+    ask_probe(PROBER_SNOOP0, held, 0, PROBE_DOWNGRADE, 1'b0);
+    wait_cycles(10);
+
+    // The miss whose victim is the probed line
+    send_request(CORE_READ_SHARED, fresh);
+    wait_cycles(60);
+    if (allocs != 0) fail("miss allocated while its victim's probe waited in the prober's queue");
+
+    // The channel runs again
+    stall_probe = 0;
+    probe_done_cycle = 0;
+    waited = 0;
+    while (probe_pending(held) && waited < 500) begin
+      @(posedge clk_i);
+      waited++;
+    end
+    probe_done_cycle = cycle;
+    wait_quiet(2000);
+    if (probes_done - done_before < 6) fail("the snoops' probes did not all complete");
+    if (allocs != 1 || victims != 1) begin
+      fail($sformatf("%0d allocations and %0d victims, expected one each", allocs, victims));
+    end
+    if (mshr_of(fresh) >= 0 || tag_mem[set_of(fresh)][0].addr != fresh) begin
+      fail("the miss did not fill the probed line's way");
+    end
+    if (l1_of(held).state != L1_INVALID) fail("the evicted line is still in the L1");
+  endtask
+
   task automatic test_wb_order();
     line_addr_t a;
     line_data_t value;
@@ -2477,6 +2692,46 @@ module tb;
     if (l1_of(pool_line(0, 7)).state != L1_INVALID) fail("probe overtook the response");
   endtask
 
+  // The L1 holds its response channel while a response of line A waits. A
+  // probe of A must wait, but a later probe of another line, from another
+  // prober or from the same one, must still reach the L1 and be done.
+  task automatic test_probe_past_held();
+    line_addr_t held;
+    line_addr_t others[3];
+    int unsigned done_before;
+    held = pool_line(0, 7);
+    install_line(held, 5, make_state(16, 1'b1, 1'b0, 1'b0), golden_of(held));
+    for (int i = 0; i < 3; i++) begin
+      others[i] = pool_line(i + 1, 7);
+      install_line(others[i], i + 1, make_state(16, 1'b1, 1'b1, 1'b0), golden_of(others[i]));
+      give_l1(others[i], L1_SHARED, 1'b0, golden_of(others[i]));
+    end
+    hold_rsp = 1'b1;
+    send_request(CORE_READ_UNIQUE, held);
+    wait_cycles(20);
+    ask_probe(PROBER_SNOOP0, held, 5, PROBE_INVALIDATE, 1'b0);
+    wait_cycles(2);
+    done_before = probes_done;
+    ask_probe(PROBER_SNOOP1, others[0], 1, PROBE_INVALIDATE, 1'b0);
+    ask_probe(PROBER_EVICT, others[1], 2, PROBE_INVALIDATE, 1'b0);
+    ask_probe(PROBER_SNOOP0, others[2], 3, PROBE_INVALIDATE, 1'b0);
+    wait_cycles(150);
+    if (probes_done != done_before + 3) begin
+      fail($sformatf("%0d of 3 probes of other lines done while a response of line %h was held",
+                     probes_done - done_before, held));
+    end
+    for (int i = 0; i < 3; i++) begin
+      if (l1_of(others[i]).state != L1_INVALID) begin
+        fail($sformatf("line %h not probed while a response of line %h was held", others[i], held));
+      end
+    end
+
+    hold_rsp = 1'b0;
+    wait_quiet(1000);
+    if (l1_of(held).state != L1_INVALID) fail("probe of the held line never reached the L1");
+    if (probes_done != done_before + 4) fail("probe of the held line not done");
+  endtask
+
   task automatic test_backpressure();
     for (int s = 0; s < 4; s++) begin
       for (int w = 0; w < 4; w++) begin
@@ -2598,7 +2853,10 @@ module tb;
       "wb_order": test_wb_order();
       "wb_after_collect": test_wb_after_collect();
       "probe_after_refill": test_probe_after_refill();
+      "probe_after_hand_over": test_probe_after_hand_over();
+      "probe_behind_queue": test_probe_behind_queue();
       "probe_service": test_probe_service();
+      "probe_past_held": test_probe_past_held();
       "l1_errors": test_l1_errors();
       "backpressure": test_backpressure();
       "reset_mid": test_reset_mid();
@@ -2610,6 +2868,7 @@ module tb;
     $display("%s: %0d writebacks kept, %0d dropped", test_name, writebacks_kept,
              writebacks_dropped);
     $display("%s: %0d L1-bit writes dropped after a fill of their way", test_name, writes_dropped);
+    $display("%s: %0d snoop probes done a cycle after the answer", test_name, snoop_dones);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
