@@ -896,7 +896,7 @@ Measured figures, all from the other simulator with seed 1:
      - 8 cycles on all 64 hits, 192 token answers
      - ``four_agents/hit_under_token_snoops``
    * - L2 hit latency while the agent also reads the stored pool
-     - mean 8.93 cycles, max 17 cycles over 64 hits
+     - mean 8.40 cycles, max 14 cycles over 64 hits
      - ``four_agents/hit_under_snoop``
    * - snoop answer, idle 16-stop ring
      - 3 cycles on all 26 answers
@@ -911,13 +911,13 @@ Measured figures, all from the other simulator with seed 1:
      - 18 to 23 cycles (target 32), 21 to 26 with 16-set caches
      - ``full_ring/snoop_latency``, ``full_ring_small/snoop_latency``
    * - snoop answer after an L1 probe, idle
-     - 5 cycles (clean), 6 (dirty) after the probe answer
+     - 3 cycles (clean and dirty) after the probe answer's last beat
      - ``full_ring/snoop_probe_latency``
    * - snoop answer after an L1 probe, one data slot in four free
-     - 5 to 8 cycles (clean), 6 to 7 (dirty), target 6
+     - 4 to 6 cycles (clean), 3 to 6 (dirty), target 6
      - ``full_ring/snoop_probe_latency``
    * - snoop answer after an L1 probe, random 75% load
-     - 5 to 7 cycles (clean), 7 to 8 (dirty), reported only
+     - 3 to 9 cycles (clean and dirty), reported only
      - ``full_ring/snoop_probe_latency``
    * - snoop answer at full load with every agent answering, one stop out
        of reset a cycle late, 6 stops
