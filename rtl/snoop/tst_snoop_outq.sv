@@ -94,11 +94,12 @@ module tst_snoop_outq #(
     return r;
   endfunction
 
-  function automatic logic line_busy(line_addr_t addr);
+  function automatic logic line_busy(tst_pkg::busy_line_t [SnoopStages-1:0] busy,
+                                     line_addr_t addr);
     logic hit;
     hit = 1'b0;
     for (int s = 0; s < SnoopStages; s++) begin
-      hit = hit || (busy_i[s].valid && (busy_i[s].addr == addr));
+      hit = hit || (busy[s].valid && (busy[s].addr == addr));
     end
     return hit;
   endfunction
@@ -116,7 +117,7 @@ module tst_snoop_outq #(
   logic evict_grant;
 
   assign open_room  = open_free_count_i > OpenBits'(tst_snoop_pkg::OpenReserve);
-  assign evict_busy = line_busy(evict_out_i.addr);
+  assign evict_busy = line_busy(busy_i, evict_out_i.addr);
   assign mshr_ok    = !mergeable(mshr_out_i) || open_room;
   assign evict_ok   = open_room && !evict_busy;
 
@@ -286,7 +287,7 @@ module tst_snoop_outq #(
   logic push_group_full;
   logic mshr_busy;
   always_comb begin
-    mshr_busy       = line_busy(mshr_out_i.addr);
+    mshr_busy       = line_busy(busy_i, mshr_out_i.addr);
     left_group_held = held_q[queued_group(data_left_addr_i)] != '0;
     push_group_full = held_q[queued_group(push_o.desc.addr)] == HeldBits'(Depth);
   end
