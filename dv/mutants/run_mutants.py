@@ -39,13 +39,18 @@ def read_waivers(path=WAIVERS):
     return waivers
 
 
+# A listed known issue fails on the unchanged RTL, so it can neither hold a
+# unit's mutants back nor kill a mutant
+KNOWN = run_tests.read_known_issues(ROOT / "dv" / "known_issues.list")
+
+
 def passing_units(rows, results_path, sim_name):
     """Units all of whose mutant test directories passed every test in the last run."""
     results = {}
     if results_path.exists():
         for line in results_path.read_text().splitlines():
             sim, key, status = line.split("\t")[:3]
-            if sim == sim_name:
+            if sim == sim_name and key not in KNOWN:
                 results[key] = status == "pass"
     units = set()
     for unit in {row["unit"] for row in rows}:
@@ -73,7 +78,7 @@ def find_tests(tree, key):
     if tests_list.exists():
         for line in tests_list.read_text().splitlines():
             words = line.split("#", 1)[0].split()
-            if words and name in ("*", words[0]):
+            if words and name in ("*", words[0]) and f"{directory}:{words[0]}" not in KNOWN:
                 tests.append(run_tests.Test(directory, words[0], words[1:]))
     return tests
 
