@@ -846,8 +846,6 @@ Status
 ------
 
 The table gives the result of the last run of ``.ci/run`` on this version.
-``snoop_latency`` gained its random-load phase after that run and passed it
-in both simulators when run alone.
 Every failing test is listed with its reason in ``dv/known_issues.list``.
 
 .. list-table::
@@ -857,26 +855,33 @@ Every failing test is listed with its reason in ``dv/known_issues.list``.
      - Verilator
      - the other simulator
    * - ``one_agent``
-     - 12 of 12 pass
-     - 12 of 12 pass
+     - 21 of 21 pass
+     - 21 of 21 pass
    * - ``four_agents``
-     - 58 of 58 pass
-     - 58 of 58 pass
+     - 76 of 77 pass, ``rsp_backpressure_snoop`` fails
+     - 76 of 77 pass, ``rsp_backpressure_snoop`` fails
    * - ``four_agents_one_ring``
-     - 14 of 14 pass
-     - 14 of 14 pass
+     - 41 of 42 pass, as above
+     - 41 of 42 pass, as above
    * - ``four_agents_no_exclusive``
-     - 14 of 14 pass
-     - 14 of 14 pass
+     - 40 of 41 pass, as above
+     - 40 of 41 pass, as above
+   * - ``four_agents_one_ring_no_exclusive``
+     - 31 of 32 pass, as above
+     - 31 of 32 pass, as above
+   * - ``full_size_one_ring``, ``full_size_no_exclusive``,
+       ``full_size_one_ring_no_exclusive``
+     - not built (``skip_simulators``)
+     - 19 of 19 pass in each
    * - ``full_ring``
      - not built (``skip_simulators``)
-     - 4 of 5 pass, ``snoop_probe_latency`` misses its target
+     - 5 of 5 pass
    * - ``full_ring_small``
-     - 4 of 4 pass
-     - 4 of 4 pass
+     - 5 of 5 pass
+     - 5 of 5 pass
    * - unit testbenches under ``dv/unit/``
-     - 98 of 98 pass
-     - 98 of 98 pass
+     - 102 of 103 pass, ``core_port/probe_past_held`` fails
+     - 102 of 103 pass, ``core_port/probe_past_held`` fails
 
 Measured figures, all from the other simulator with seed 1:
 
