@@ -150,4 +150,6 @@ and reports them without failing.
 - A return that finds no return-buffer room adds a revolution to the
   injection bound (a limit of the protocol).
 - Line and branch coverage and formal proofs are not built yet. `.ci/run`
-  took 11 minutes on 8 cores in its last run.
+  on a clean clone (lint, elab, 740 tests and checks over the eight builds,
+  30 mutants) passed in 18 to 24 minutes on 8 cores in the last two runs, so
+  CI is well past the ten-minute aim of the per-landing checks.
