@@ -46,7 +46,10 @@ endif
 BUILD_FILES := -f $(TOP_LIST) lint/tst_l2c_builds_pkg.sv lint/tst_l2c_build.sv
 build_define = -DTST_L2C_BUILD=Build$(shell echo $(1) | sed -E 's/(^|_)([a-z])/\U\2/g')
 
-# Lint: waivers live in lint/verilator.vlt, each with its reason
+# Lint: waivers live in lint/verilator.vlt, each with its reason. The
+# formatter's flags are shared with editors through lint/verible_format.flags
+RTL_SOURCES := $(sort $(wildcard rtl/*/*.sv))
+FORMAT_CHECK := verible-verilog-format --flagfile=lint/verible_format.flags --verify
 VERILATOR_LINT := verilator --lint-only -Wall --quiet-stats lint/verilator.vlt
 SLANG_LINT := slang --quiet -Werror
 
@@ -85,6 +88,13 @@ $(BUILD)/lint/unit_%.result: FORCE
 	     >> $(@D)/unit_$*.log 2>&1; \
 	then $(call record,lint/unit_$*,pass); else $(call record,lint/unit_$*,fail); fi
 
+# Every RTL file as the formatter would write it
+$(BUILD)/lint/format.result: FORCE
+	@mkdir -p $(@D); : > $(@D)/format.log; result=pass; \
+	for file in $(RTL_SOURCES); do \
+	  $(FORMAT_CHECK) $$file >> $(@D)/format.log 2>&1 || { echo "$$file needs formatting" >> $(@D)/format.log; result=fail; }; \
+	done; $(call record,lint/format,$$result)
+
 $(BUILD)/elab/cfg_%.result: FORCE
 	@mkdir -p $(@D)
 	@if [ ! -f $(TOP_LIST) ]; then \
@@ -104,9 +114,9 @@ $(BUILD)/elab/unit_%.result: FORCE
 # fails if any item failed
 define check_summary
 	@rm -f $(BUILD)/$(1)/*.result
-	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix $(BUILD)/$(1)/,$(addsuffix .result,$(CHECK_ITEMS)))
+	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix $(BUILD)/$(1)/,$(addsuffix .result,$(2)))
 	@mkdir -p $(BUILD)/checks; : > $(BUILD)/checks/$(1).txt; failed=0; \
-	for item in $(CHECK_ITEMS); do \
+	for item in $(2); do \
 	  result=$$(cat $(BUILD)/$(1)/$$item.result 2>/dev/null || echo fail); \
 	  case $$result in \
 	    pass) echo "$(1) $$item: pass";; \
@@ -118,10 +128,10 @@ define check_summary
 endef
 
 lint:
-	$(call check_summary,lint)
+	$(call check_summary,lint,$(CHECK_ITEMS) format)
 
 elab:
-	$(call check_summary,elab)
+	$(call check_summary,elab,$(CHECK_ITEMS))
 
 test:
 	python3 dv/run_tests.py --jobs $(JOBS) $(TEST_SIMS) $(addprefix --only ,$(TEST_DIRS))

@@ -7,13 +7,13 @@
 // accesses behind it, so requests retire in acceptance order. Nothing is
 // offered to the MSHR file or the evict unit unless it is taken at once.
 module tst_core_hit_pipe #(
-  parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
-  parameter type core_req_t = tst_pkg::core_req_t,
-  parameter type core_rsp_t = tst_pkg::core_rsp_t,
-  parameter int unsigned REQ_ENTRIES = 4,
-  parameter int unsigned HIT_CREDITS = 6,
-  parameter int unsigned WB_ENTRIES = 2,
-  parameter int unsigned PROBE_ENTRIES = 4
+  parameter tst_pkg::tst_cfg_t CFG           = tst_pkg::TstCfgDefault,
+  parameter type               core_req_t    = tst_pkg::core_req_t,
+  parameter type               core_rsp_t    = tst_pkg::core_rsp_t,
+  parameter int unsigned       REQ_ENTRIES   = 4,
+  parameter int unsigned       HIT_CREDITS   = 6,
+  parameter int unsigned       WB_ENTRIES    = 2,
+  parameter int unsigned       PROBE_ENTRIES = 4
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -47,12 +47,12 @@ module tst_core_hit_pipe #(
   input  logic                 aux_upd_stale_i,
   output logic                 aux_upd_ready_o,
 
-  input tst_pkg::busy_line_t [tst_pkg::MaxRings-1:0][tst_pkg::SnoopStages-1:0] busy_i,
-  input tst_pkg::queued_lines_t [tst_pkg::MaxRings-1:0] probing_i,
-  input tst_pkg::mshr_view_t [CFG.MSHRS-1:0] mshr_view_i,
-  input tst_pkg::victim_view_t [CFG.VICTIMS-1:0] victim_view_i,
-  input tst_pkg::busy_line_t [WB_ENTRIES-1:0] wb_lines_i,
-  input tst_pkg::busy_line_t [PROBE_ENTRIES-1:0] probe_lines_i,
+  input tst_pkg::busy_line_t    [tst_pkg::MaxRings-1:0][tst_pkg::SnoopStages-1:0] busy_i,
+  input tst_pkg::queued_lines_t [tst_pkg::MaxRings-1:0]                           probing_i,
+  input tst_pkg::mshr_view_t    [        CFG.MSHRS-1:0]                           mshr_view_i,
+  input tst_pkg::victim_view_t  [      CFG.VICTIMS-1:0]                           victim_view_i,
+  input tst_pkg::busy_line_t    [       WB_ENTRIES-1:0]                           wb_lines_i,
+  input tst_pkg::busy_line_t    [    PROBE_ENTRIES-1:0]                           probe_lines_i,
 
   output logic                 alloc_valid_o,
   output tst_pkg::mshr_alloc_t alloc_o,
@@ -88,58 +88,58 @@ module tst_core_hit_pipe #(
 
   typedef enum logic [1:0] {
     ACT_REPLAY = 2'd0,
-    ACT_HIT = 2'd1,
-    ACT_MISS = 2'd2,
-    ACT_MERGE = 2'd3
+    ACT_HIT    = 2'd1,
+    ACT_MISS   = 2'd2,
+    ACT_MERGE  = 2'd3
   } action_e;
 
   // A request is behind when an earlier one of its line had not reached the
   // L1 while it was offered
   typedef struct packed {
-    logic valid;
-    logic lookup_only;
-    logic killed;
-    logic behind;
+    logic      valid;
+    logic      lookup_only;
+    logic      killed;
+    logic      behind;
     core_req_t req;
   } stage1_t;
 
   typedef struct packed {
-    logic valid;
-    logic lookup_only;
-    logic behind;
-    core_req_t req;
-    logic mshr_hit;
-    mshr_idx_t mshr_idx;
-    logic mshr_mergeable;
-    logic victim_hit;
+    logic            valid;
+    logic            lookup_only;
+    logic            behind;
+    core_req_t       req;
+    logic            mshr_hit;
+    mshr_idx_t       mshr_idx;
+    logic            mshr_mergeable;
+    logic            victim_hit;
     logic [Ways-1:0] reserved;
   } stage2_t;
 
   typedef struct packed {
-    logic valid;
-    core_req_t req;
-    action_e action;
-    way_idx_t way;
-    grant_e grant;
-    logic has_data;
+    logic        valid;
+    core_req_t   req;
+    action_e     action;
+    way_idx_t    way;
+    grant_e      grant;
+    logic        has_data;
     line_state_t state;
     alloc_kind_e alloc_kind;
-    logic data_in_array;
-    logic victim_valid;
+    logic        data_in_array;
+    logic        victim_valid;
     victim_req_t victim;
-    mshr_idx_t mshr_idx;
+    mshr_idx_t   mshr_idx;
   } stage3_t;
 
   // Commits of the last cycles, which a tag read issued two cycles ago missed
   typedef struct packed {
-    logic commit;
+    logic       commit;
     line_addr_t addr;
-    logic victim;
+    logic       victim;
     line_addr_t victim_addr;
-    logic alloc;
-    set_t set;
-    way_idx_t way;
-    logic update;
+    logic       alloc;
+    set_t       set;
+    way_idx_t   way;
+    logic       update;
     line_addr_t update_addr;
   } history_t;
 

@@ -4,8 +4,8 @@
 // an MSHR at CFG.MERGES. The count starts from the buffered requests for the
 // line when the MSHR appears in its view, one cycle after the allocation.
 module tst_core_merge_limit #(
-  parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
-  parameter int unsigned REQ_ENTRIES = 4
+  parameter tst_pkg::tst_cfg_t CFG         = tst_pkg::TstCfgDefault,
+  parameter int unsigned       REQ_ENTRIES = 4
 ) (
   input logic clk_i,
   input logic rst_ni,

@@ -4,12 +4,12 @@
 // own units, and this level shares the tag write port and the beat write port
 // between them and sees that no probe overtakes a response of its line.
 module tst_core_port #(
-  parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
-  parameter type core_req_t = tst_pkg::core_req_t,
-  parameter type core_wb_t = tst_pkg::core_wb_t,
-  parameter type core_rsp_t = tst_pkg::core_rsp_t,
-  parameter type probe_t = tst_pkg::probe_t,
-  parameter type probe_rsp_t = tst_pkg::probe_rsp_t
+  parameter tst_pkg::tst_cfg_t CFG         = tst_pkg::TstCfgDefault,
+  parameter type               core_req_t  = tst_pkg::core_req_t,
+  parameter type               core_wb_t   = tst_pkg::core_wb_t,
+  parameter type               core_rsp_t  = tst_pkg::core_rsp_t,
+  parameter type               probe_t     = tst_pkg::probe_t,
+  parameter type               probe_rsp_t = tst_pkg::probe_rsp_t
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -48,10 +48,10 @@ module tst_core_port #(
   input  tst_pkg::tag_fill_t                  tag_fill_i,
 
   // hazards
-  input tst_pkg::busy_line_t [tst_pkg::MaxRings-1:0][tst_pkg::SnoopStages-1:0] busy_i,
-  input tst_pkg::queued_lines_t [tst_pkg::MaxRings-1:0] probing_i,
-  input tst_pkg::mshr_view_t [CFG.MSHRS-1:0] mshr_view_i,
-  input tst_pkg::victim_view_t [CFG.VICTIMS-1:0] victim_view_i,
+  input tst_pkg::busy_line_t    [tst_pkg::MaxRings-1:0][tst_pkg::SnoopStages-1:0] busy_i,
+  input tst_pkg::queued_lines_t [tst_pkg::MaxRings-1:0]                           probing_i,
+  input tst_pkg::mshr_view_t    [        CFG.MSHRS-1:0]                           mshr_view_i,
+  input tst_pkg::victim_view_t  [      CFG.VICTIMS-1:0]                           victim_view_i,
 
   // MSHR file
   output logic                 alloc_valid_o,

@@ -9,11 +9,11 @@
 module tst_core_probe #(
   // Kept for a uniform parameter list; no field is read here
   /* verilator lint_off UNUSEDPARAM */
-  parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
+  parameter tst_pkg::tst_cfg_t CFG           = tst_pkg::TstCfgDefault,
   /* verilator lint_on UNUSEDPARAM */
-  parameter type probe_t = tst_pkg::probe_t,
-  parameter type probe_rsp_t = tst_pkg::probe_rsp_t,
-  parameter int unsigned PROBE_ENTRIES = 4
+  parameter type               probe_t       = tst_pkg::probe_t,
+  parameter type               probe_rsp_t   = tst_pkg::probe_rsp_t,
+  parameter int unsigned       PROBE_ENTRIES = 4
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -67,14 +67,14 @@ module tst_core_probe #(
 
   typedef struct packed {
     prober_idx_t prober;
-    line_addr_t addr;
-    way_idx_t way;
+    line_addr_t  addr;
+    way_idx_t    way;
     probe_kind_e kind;
-    logic answered;
-    logic had_copy;
-    logic dirty;
-    logic merged;
-    logic stale;
+    logic        answered;
+    logic        had_copy;
+    logic        dirty;
+    logic        merged;
+    logic        stale;
   } probe_entry_t;
 
   logic ready_en_q;

@@ -7,11 +7,11 @@
 module tst_core_rsp #(
   // Kept for a uniform parameter list; no field is read here
   /* verilator lint_off UNUSEDPARAM */
-  parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
+  parameter tst_pkg::tst_cfg_t CFG          = tst_pkg::TstCfgDefault,
   /* verilator lint_on UNUSEDPARAM */
-  parameter type core_rsp_t = tst_pkg::core_rsp_t,
-  parameter int unsigned HIT_ENTRIES = 6,
-  parameter int unsigned STARVE_LIMIT = 4
+  parameter type               core_rsp_t   = tst_pkg::core_rsp_t,
+  parameter int unsigned       HIT_ENTRIES  = 6,
+  parameter int unsigned       STARVE_LIMIT = 4
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -48,8 +48,8 @@ module tst_core_rsp #(
   localparam int unsigned StarveBits = $clog2(STARVE_LIMIT + 1);
 
   typedef struct packed {
-    logic valid;
-    core_rsp_t rsp;
+    logic       valid;
+    core_rsp_t  rsp;
     line_addr_t addr;
   } hit_meta_t;
 
@@ -60,10 +60,10 @@ module tst_core_rsp #(
   } hit_line_t;
 
   typedef enum logic [1:0] {
-    SEL_NONE = 2'd0,
-    SEL_HIT_FIRST = 2'd1,
+    SEL_NONE       = 2'd0,
+    SEL_HIT_FIRST  = 2'd1,
     SEL_HIT_SECOND = 2'd2,
-    SEL_MSHR = 2'd3
+    SEL_MSHR       = 2'd3
   } select_e;
 
   hit_meta_t [Latency-1:0] meta_q;

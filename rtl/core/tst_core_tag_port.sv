@@ -4,10 +4,10 @@
 // orphan after the hit replayed, is followed by a write of the old L1 bits,
 // because the L1 gets nothing from that decision.
 module tst_core_tag_port #(
-  parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
-  parameter type tag_update_t = tst_pkg::tag_update_t,
-  parameter type busy_line_t  = tst_pkg::busy_line_t,
-  parameter type tag_fill_t   = tst_pkg::tag_fill_t
+  parameter tst_pkg::tst_cfg_t CFG          = tst_pkg::TstCfgDefault,
+  parameter type               tag_update_t = tst_pkg::tag_update_t,
+  parameter type               busy_line_t  = tst_pkg::busy_line_t,
+  parameter type               tag_fill_t   = tst_pkg::tag_fill_t
 ) (
   input  logic              clk_i,
   input  logic              rst_ni,
@@ -30,23 +30,23 @@ module tst_core_tag_port #(
 );
 
   typedef enum logic [2:0] {
-    PORT_NONE = 3'd0,
-    PORT_ORPHAN = 3'd1,
+    PORT_NONE    = 3'd0,
+    PORT_ORPHAN  = 3'd1,
     PORT_RESTORE = 3'd2,
-    PORT_HIT = 3'd3,
-    PORT_AUX = 3'd4
+    PORT_HIT     = 3'd3,
+    PORT_AUX     = 3'd4
   } port_select_e;
 
   typedef struct packed {
-    logic valid;
-    logic stale;
+    logic        valid;
+    logic        stale;
     tag_update_t update;
     tag_update_t restore;
   } orphan_t;
 
   typedef struct packed {
-    logic valid;
-    logic stale;
+    logic        valid;
+    logic        stale;
     tag_update_t update;
   } restore_t;
 
@@ -85,7 +85,7 @@ module tst_core_tag_port #(
   // Held writes whose way was filled with another line. The tag array itself
   // checks the fill of the cycle a write is taken in.
   function automatic logic refills(tag_fill_t fill, tst_pkg::line_addr_t addr,
-                                    tst_pkg::way_idx_t way);
+                                   tst_pkg::way_idx_t way);
     return fill.valid && (fill.way == way) && (fill.addr[SetBits-1:0] == addr[SetBits-1:0]) &&
         (fill.addr != addr);
   endfunction
@@ -153,7 +153,7 @@ module tst_core_tag_port #(
   a_tag_write_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (tag_upd_valid_o && !tag_upd_ready_i) |=> (tag_upd_valid_o && $stable(
-    tag_upd_o
+      tag_upd_o
   )))
   else $error("tag write changed before it was taken");
 

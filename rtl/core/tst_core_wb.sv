@@ -4,10 +4,10 @@
 // request or a miss. A writeback whose L1-present bit is clear, or that was
 // accepted after the L1 answered a probe of its line, is dropped.
 module tst_core_wb #(
-  parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
-  parameter type core_wb_t = tst_pkg::core_wb_t,
-  parameter int unsigned WB_ENTRIES = 2,
-  parameter int unsigned PROBE_ENTRIES = 4
+  parameter tst_pkg::tst_cfg_t CFG           = tst_pkg::TstCfgDefault,
+  parameter type               core_wb_t     = tst_pkg::core_wb_t,
+  parameter int unsigned       WB_ENTRIES    = 2,
+  parameter int unsigned       PROBE_ENTRIES = 4
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -64,16 +64,16 @@ module tst_core_wb #(
   typedef logic [PtrBits-1:0] wb_idx_t;
 
   typedef struct packed {
-    logic valid;
-    line_addr_t addr;
-    logic complete;
-    logic crossed;
-    logic looked;
-    logic keep;
-    way_idx_t way;
-    logic stale;
+    logic                    valid;
+    line_addr_t              addr;
+    logic                    complete;
+    logic                    crossed;
+    logic                    looked;
+    logic                    keep;
+    way_idx_t                way;
+    logic                    stale;
     logic [BeatsPerLine-1:0] written;
-    logic done;
+    logic                    done;
   } wb_entry_t;
 
   logic ready_en_q;

@@ -7,13 +7,13 @@
 // A snoop read of the line whose probe beat still waits for its write takes
 // that beat instead of the RAM's half.
 module tst_data_array #(
-  parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
-  parameter type data_snoop_read_t = tst_pkg::data_snoop_read_t,
-  parameter type data_line_ref_t = tst_pkg::data_line_ref_t,
-  parameter type data_fill_t = tst_pkg::data_fill_t,
-  parameter type data_beat_write_t = tst_pkg::data_beat_write_t,
-  parameter type victim_capture_t = tst_pkg::victim_capture_t,
-  parameter type victim_event_t = tst_pkg::victim_event_t
+  parameter tst_pkg::tst_cfg_t CFG               = tst_pkg::TstCfgDefault,
+  parameter type               data_snoop_read_t = tst_pkg::data_snoop_read_t,
+  parameter type               data_line_ref_t   = tst_pkg::data_line_ref_t,
+  parameter type               data_fill_t       = tst_pkg::data_fill_t,
+  parameter type               data_beat_write_t = tst_pkg::data_beat_write_t,
+  parameter type               victim_capture_t  = tst_pkg::victim_capture_t,
+  parameter type               victim_event_t    = tst_pkg::victim_event_t
 ) (
   input  logic                                        clk_i,
   input  logic                                        rst_ni,

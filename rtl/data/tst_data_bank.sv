@@ -2,10 +2,10 @@
 // gets the bank, then the core read, then fills, beat writes, victim captures and
 // line loads in round robin.
 module tst_data_bank #(
-  parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
-  localparam int unsigned Rows = CFG.SETS / 4 * CFG.WAYS,
-  localparam int unsigned RowBits = $clog2(Rows),
-  localparam int unsigned Requesters = 4
+  parameter  tst_pkg::tst_cfg_t CFG        = tst_pkg::TstCfgDefault,
+  localparam int unsigned       Rows       = CFG.SETS / 4 * CFG.WAYS,
+  localparam int unsigned       RowBits    = $clog2(Rows),
+  localparam int unsigned       Requesters = 4
 ) (
   input  logic                                                     clk_i,
   input  logic                                                     rst_ni,

@@ -10,8 +10,8 @@
 // COLLECT is injected. It frees once its buffered line is no longer read by
 // any message.
 module tst_evict #(
-  parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
-  parameter type ring_req_t = tst_pkg::ring_req_t
+  parameter tst_pkg::tst_cfg_t CFG        = tst_pkg::TstCfgDefault,
+  parameter type               ring_req_t = tst_pkg::ring_req_t
 ) (
   input logic              clk_i,
   input logic              rst_ni,
@@ -22,9 +22,9 @@ module tst_evict #(
   output logic                                    victim_ready_o,
   output tst_pkg::victim_view_t [CFG.VICTIMS-1:0] view_o,
 
-  input tst_pkg::victim_event_t [tst_pkg::MaxRings-1:0] claim_i,
-  input tst_pkg::victim_event_t [tst_pkg::MaxRings-1:0] release_i,
-  input tst_pkg::busy_line_t [tst_pkg::MaxRings-1:0][tst_pkg::SnoopStages-1:0] busy_i,
+  input tst_pkg::victim_event_t [tst_pkg::MaxRings-1:0]                           claim_i,
+  input tst_pkg::victim_event_t [tst_pkg::MaxRings-1:0]                           release_i,
+  input tst_pkg::busy_line_t    [tst_pkg::MaxRings-1:0][tst_pkg::SnoopStages-1:0] busy_i,
 
   output logic                 probe_valid_o,
   output tst_pkg::probe_req_t  probe_o,
@@ -64,19 +64,19 @@ module tst_evict #(
   typedef logic [FifoBits:0] fifo_ptr_t;
 
   typedef struct packed {
-    logic valid;
-    line_addr_t addr;
-    way_idx_t way;
+    logic        valid;
+    line_addr_t  addr;
+    way_idx_t    way;
     line_state_t state;
-    logic invalidated;
-    logic probe_wanted;
-    logic probe_wait;
-    logic capture_wanted;
-    logic capture_wait;
-    logic handed;
-    logic sent;
-    logic claimed;
-    logic release_wait;
+    logic        invalidated;
+    logic        probe_wanted;
+    logic        probe_wait;
+    logic        capture_wanted;
+    logic        capture_wait;
+    logic        handed;
+    logic        sent;
+    logic        claimed;
+    logic        release_wait;
   } entry_t;
 
   // Lowest set bit of an entry mask

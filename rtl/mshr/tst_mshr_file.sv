@@ -6,9 +6,9 @@
 // are taken, because a request for the line arriving while they waited would
 // change what they carry.
 module tst_mshr_file #(
-  parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
-  parameter type ring_req_t = tst_pkg::ring_req_t,
-  parameter type core_rsp_t = tst_pkg::core_rsp_t
+  parameter tst_pkg::tst_cfg_t CFG        = tst_pkg::TstCfgDefault,
+  parameter type               ring_req_t = tst_pkg::ring_req_t,
+  parameter type               core_rsp_t = tst_pkg::core_rsp_t
 ) (
   input logic clk_i,
   input logic rst_ni,

@@ -3,10 +3,10 @@
 // that probes the L1, and keeps the probes in flight in the order sent,
 // because the core port answers them in that order.
 module tst_mshr_l1 #(
-  parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
-  parameter type core_rsp_t = tst_pkg::core_rsp_t,
-  localparam int unsigned Entries = CFG.MSHRS,
-  localparam int unsigned IdxBits = $clog2(CFG.MSHRS)
+  parameter  tst_pkg::tst_cfg_t CFG        = tst_pkg::TstCfgDefault,
+  parameter  type               core_rsp_t = tst_pkg::core_rsp_t,
+  localparam int unsigned       Entries    = CFG.MSHRS,
+  localparam int unsigned       IdxBits    = $clog2(CFG.MSHRS)
 ) (
   input  logic                               clk_i,
   input  logic                               rst_ni,

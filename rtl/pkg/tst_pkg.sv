@@ -22,47 +22,47 @@ package tst_pkg;
 
   // Build configuration
   typedef struct packed {
-    int unsigned NUM_STOPS;
+    int unsigned                       NUM_STOPS;
     logic [MemStops-1:0][StopBits-1:0] MEM_STOP_ID;
-    int unsigned RING_COUNT;
-    bit EXCLUSIVE_GRANT;
-    int unsigned SETS;
-    int unsigned WAYS;
-    int unsigned MSHRS;
-    int unsigned MERGES;
-    int unsigned VICTIMS;
-    int unsigned RETURN_ENTRIES;
-    int unsigned RSP_QUEUE_DEPTH;
+    int unsigned                       RING_COUNT;
+    bit                                EXCLUSIVE_GRANT;
+    int unsigned                       SETS;
+    int unsigned                       WAYS;
+    int unsigned                       MSHRS;
+    int unsigned                       MERGES;
+    int unsigned                       VICTIMS;
+    int unsigned                       RETURN_ENTRIES;
+    int unsigned                       RSP_QUEUE_DEPTH;
   } tst_cfg_t;
 
   // Full-size agent on the 16-stop ring, memory stops at 7 and 15
   localparam tst_cfg_t TstCfgDefault = '{
-    NUM_STOPS: 16,
-    MEM_STOP_ID: {4'd15, 4'd7},
-    RING_COUNT: 2,
-    EXCLUSIVE_GRANT: 1'b1,
-    SETS: 512,
-    WAYS: 8,
-    MSHRS: 16,
-    MERGES: 4,
-    VICTIMS: 8,
-    RETURN_ENTRIES: 2,
-    RSP_QUEUE_DEPTH: 312
+      NUM_STOPS: 16,
+      MEM_STOP_ID: {4'd15, 4'd7},
+      RING_COUNT: 2,
+      EXCLUSIVE_GRANT: 1'b1,
+      SETS: 512,
+      WAYS: 8,
+      MSHRS: 16,
+      MERGES: 4,
+      VICTIMS: 8,
+      RETURN_ENTRIES: 2,
+      RSP_QUEUE_DEPTH: 312
   };
 
   // Small agent for random tests: 16 sets force evictions, 4 agents and 2 memory stops
   localparam tst_cfg_t TstCfgSmall = '{
-    NUM_STOPS: 6,
-    MEM_STOP_ID: {4'd5, 4'd2},
-    RING_COUNT: 2,
-    EXCLUSIVE_GRANT: 1'b1,
-    SETS: 16,
-    WAYS: 8,
-    MSHRS: 16,
-    MERGES: 4,
-    VICTIMS: 8,
-    RETURN_ENTRIES: 2,
-    RSP_QUEUE_DEPTH: 72
+      NUM_STOPS: 6,
+      MEM_STOP_ID: {4'd5, 4'd2},
+      RING_COUNT: 2,
+      EXCLUSIVE_GRANT: 1'b1,
+      SETS: 16,
+      WAYS: 8,
+      MSHRS: 16,
+      MERGES: 4,
+      VICTIMS: 8,
+      RETURN_ENTRIES: 2,
+      RSP_QUEUE_DEPTH: 72
   };
 
   // Derived sizes
@@ -94,51 +94,51 @@ package tst_pkg;
 
   // Ring messages; valid, want and mark belong to the slot
   typedef enum logic [1:0] {
-    REQ_GETS = 2'd0,
-    REQ_GETM = 2'd1,
+    REQ_GETS    = 2'd0,
+    REQ_GETM    = 2'd1,
     REQ_COLLECT = 2'd2
   } ring_req_kind_e;
 
   typedef struct packed {
-    logic valid;
-    logic want;
-    logic mark;
-    line_addr_t addr;
+    logic           valid;
+    logic           want;
+    logic           mark;
+    line_addr_t     addr;
     ring_req_kind_e kind;
-    stop_id_t source;
+    stop_id_t       source;
   } ring_req_t;
 
   typedef struct packed {
-    logic valid;
-    logic want;
-    logic mark;
-    line_addr_t addr;
+    logic         valid;
+    logic         want;
+    logic         mark;
+    line_addr_t   addr;
     token_count_t tokens;
-    logic prio;
-    logic store_pending;
-    stop_id_t fdest;
-    stop_id_t dest;
+    logic         prio;
+    logic         store_pending;
+    stop_id_t     fdest;
+    stop_id_t     dest;
   } ring_tok_t;
 
   typedef struct packed {
-    logic valid;
-    logic want;
-    logic mark;
-    line_addr_t addr;
+    logic         valid;
+    logic         want;
+    logic         mark;
+    line_addr_t   addr;
     token_count_t tokens;
-    logic prio;
-    logic dirty;
-    logic store_pending;
-    stop_id_t fdest;
-    stop_id_t dest;
-    line_data_t data;
+    logic         prio;
+    logic         dirty;
+    logic         store_pending;
+    stop_id_t     fdest;
+    stop_id_t     dest;
+    line_data_t   data;
   } ring_data_t;
 
   // L1 miss interface
   typedef enum logic [1:0] {
     CORE_READ_SHARED = 2'd0,
     CORE_READ_UNIQUE = 2'd1,
-    CORE_UPGRADE = 2'd2
+    CORE_UPGRADE     = 2'd2
   } core_req_kind_e;
 
   typedef enum logic {
@@ -148,41 +148,41 @@ package tst_pkg;
 
   typedef enum logic {
     PROBE_INVALIDATE = 1'b0,
-    PROBE_DOWNGRADE = 1'b1
+    PROBE_DOWNGRADE  = 1'b1
   } probe_kind_e;
 
   typedef struct packed {
-    core_id_t id;
+    core_id_t       id;
     core_req_kind_e kind;
-    line_addr_t addr;
+    line_addr_t     addr;
   } core_req_t;
 
   // Writeback beat; both beats carry the line address, beat 1 has last set
   typedef struct packed {
     line_addr_t addr;
-    logic last;
+    logic       last;
     beat_data_t data;
   } core_wb_t;
 
   // Response beat; a dataless grant is one beat with has_data clear and last set
   typedef struct packed {
-    core_id_t id;
-    grant_e grant;
-    logic has_data;
-    logic last;
+    core_id_t   id;
+    grant_e     grant;
+    logic       has_data;
+    logic       last;
     beat_data_t data;
   } core_rsp_t;
 
   typedef struct packed {
-    line_addr_t addr;
+    line_addr_t  addr;
     probe_kind_e kind;
   } probe_t;
 
   // Probe answer; dirty answers take two beats, the others one with last set
   typedef struct packed {
-    logic had_copy;
-    logic dirty;
-    logic last;
+    logic       had_copy;
+    logic       dirty;
+    logic       last;
     beat_data_t data;
   } probe_rsp_t;
 
@@ -192,12 +192,12 @@ package tst_pkg;
   localparam logic [31:0] BlockId = 32'h7432_4c01;
 
   typedef enum logic [3:0] {
-    ERR_TOKEN_COUNT = 4'd0,
+    ERR_TOKEN_COUNT        = 4'd0,
     ERR_PRIO_ON_TOKEN_RING = 4'd1,
-    ERR_PRIO_RETURN = 4'd2,
-    ERR_MERGE_OVERFLOW = 4'd3,
+    ERR_PRIO_RETURN        = 4'd2,
+    ERR_MERGE_OVERFLOW     = 4'd3,
     ERR_UNEXPECTED_MESSAGE = 4'd4,
-    ERR_L1_PROTOCOL = 4'd5
+    ERR_L1_PROTOCOL        = 4'd5
   } error_kind_e;
 
   localparam int unsigned ErrorKinds = 6;
@@ -222,14 +222,14 @@ package tst_pkg;
   // and tokens == 0 with prio set is a leaving way
   typedef struct packed {
     token_count_t tokens;
-    logic prio;
-    logic dirty;
-    logic l1_present;
-    logic l1_unique;
+    logic         prio;
+    logic         dirty;
+    logic         l1_present;
+    logic         l1_unique;
   } line_state_t;
 
   typedef struct packed {
-    line_addr_t addr;
+    line_addr_t  addr;
     line_state_t state;
   } tag_way_t;
 
@@ -247,31 +247,31 @@ package tst_pkg;
   // (and dirty) without the tag is dropped when its way was filled with
   // another line after the writer chose the way.
   typedef struct packed {
-    line_addr_t addr;
-    way_idx_t way;
-    tag_mask_t mask;
+    line_addr_t  addr;
+    way_idx_t    way;
+    tag_mask_t   mask;
     line_state_t state;
   } tag_update_t;
 
   // Tag write taken by the tag array in the previous cycle
   typedef struct packed {
-    logic valid;
+    logic       valid;
     line_addr_t addr;
-    way_idx_t way;
+    way_idx_t   way;
   } tag_fill_t;
 
   // Snoop-side tag write (token, prio and leaving changes only)
   typedef struct packed {
-    logic valid;
-    line_addr_t addr;
-    way_idx_t way;
+    logic         valid;
+    line_addr_t   addr;
+    way_idx_t     way;
     token_count_t tokens;
-    logic prio;
+    logic         prio;
   } snoop_tag_write_t;
 
   // A line in one of the snoop pipeline's stages
   typedef struct packed {
-    logic valid;
+    logic       valid;
     line_addr_t addr;
   } busy_line_t;
 
@@ -290,54 +290,54 @@ package tst_pkg;
   // MSHR state seen by the stop, the snoop engine and the core port. The full
   // bit is set once a miss has taken MERGES core requests.
   typedef struct packed {
-    logic valid;
-    logic outstanding;
-    line_addr_t addr;
-    way_idx_t way;
+    logic           valid;
+    logic           outstanding;
+    line_addr_t     addr;
+    way_idx_t       way;
     ring_req_kind_e kind;
-    logic take_all;
-    logic take_prio;
-    logic take_copy;
-    logic mergeable;
-    logic full;
+    logic           take_all;
+    logic           take_prio;
+    logic           take_copy;
+    logic           mergeable;
+    logic           full;
   } mshr_view_t;
 
   typedef enum logic [1:0] {
-    ALLOC_GETS = 2'd0,
-    ALLOC_GETM = 2'd1,
+    ALLOC_GETS    = 2'd0,
+    ALLOC_GETM    = 2'd1,
     ALLOC_COLLECT = 2'd2
   } alloc_kind_e;
 
   typedef struct packed {
-    alloc_kind_e kind;
-    line_addr_t addr;
-    way_idx_t way;
-    core_id_t core_id;
+    alloc_kind_e    kind;
+    line_addr_t     addr;
+    way_idx_t       way;
+    core_id_t       core_id;
     core_req_kind_e core_kind;
-    line_state_t state;
-    logic data_in_array;
-    victim_idx_t victim;
+    line_state_t    state;
+    logic           data_in_array;
+    victim_idx_t    victim;
   } mshr_alloc_t;
 
   typedef struct packed {
-    mshr_idx_t idx;
-    core_id_t core_id;
+    mshr_idx_t      idx;
+    core_id_t       core_id;
     core_req_kind_e core_kind;
   } mshr_merge_t;
 
   // A token or data message taken at the stop for an MSHR
   typedef struct packed {
-    logic valid;
-    mshr_idx_t idx;
-    logic copy;
-    logic has_data;
+    logic         valid;
+    mshr_idx_t    idx;
+    logic         copy;
+    logic         has_data;
     token_count_t tokens;
-    logic prio;
-    logic dirty;
-    logic store_pending;
-    stop_id_t fdest;
-    stop_id_t dest;
-    line_data_t data;
+    logic         prio;
+    logic         dirty;
+    logic         store_pending;
+    stop_id_t     fdest;
+    stop_id_t     dest;
+    line_data_t   data;
   } mshr_take_t;
 
   // The MSHR file applies a take one cycle after the stop decided it. Until
@@ -364,81 +364,81 @@ package tst_pkg;
 
   // A request seen by an outstanding MSHR
   typedef struct packed {
-    logic valid;
+    logic      valid;
     mshr_idx_t idx;
-    stop_id_t source;
-    logic write;
+    stop_id_t  source;
+    logic      write;
   } mshr_record_t;
 
   // New cache state of a line whose MSHR is allocated but not yet outstanding
   typedef struct packed {
-    logic valid;
-    mshr_idx_t idx;
+    logic        valid;
+    mshr_idx_t   idx;
     line_state_t state;
   } mshr_holder_t;
 
   // Own request removed after its revolution
   typedef struct packed {
-    logic valid;
+    logic       valid;
     line_addr_t addr;
   } req_back_t;
 
   // Victim entries, seen by the snoop engine and the core port; prepared once
   // the L1 has been probed and the line is in the victim buffer
   typedef struct packed {
-    logic valid;
-    logic unsent;
-    logic prepared;
-    line_addr_t addr;
-    way_idx_t way;
+    logic        valid;
+    logic        unsent;
+    logic        prepared;
+    line_addr_t  addr;
+    way_idx_t    way;
     line_state_t state;
   } victim_view_t;
 
   typedef struct packed {
-    line_addr_t addr;
-    way_idx_t way;
+    line_addr_t  addr;
+    way_idx_t    way;
     line_state_t state;
   } victim_req_t;
 
   typedef struct packed {
-    logic valid;
+    logic        valid;
     victim_idx_t idx;
   } victim_event_t;
 
   // Outbound token or data message, waiting in the per-ring queue
   typedef enum logic [1:0] {
-    SRC_NONE = 2'd0,
-    SRC_ARRAY = 2'd1,
+    SRC_NONE   = 2'd0,
+    SRC_ARRAY  = 2'd1,
     SRC_VICTIM = 2'd2
   } data_src_e;
 
   typedef struct packed {
-    line_addr_t addr;
-    stop_id_t dest;
-    stop_id_t fdest;
+    line_addr_t   addr;
+    stop_id_t     dest;
+    stop_id_t     fdest;
     token_count_t tokens;
-    logic prio;
-    logic dirty;
-    logic store_pending;
-    data_src_e data_src;
-    way_idx_t way;
-    victim_idx_t victim;
-    logic free_way;
+    logic         prio;
+    logic         dirty;
+    logic         store_pending;
+    data_src_e    data_src;
+    way_idx_t     way;
+    victim_idx_t  victim;
+    logic         free_way;
   } out_desc_t;
 
   // Probe service of the core port
   typedef enum logic [1:0] {
     PROBER_SNOOP0 = 2'd0,
     PROBER_SNOOP1 = 2'd1,
-    PROBER_MSHR = 2'd2,
-    PROBER_EVICT = 2'd3
+    PROBER_MSHR   = 2'd2,
+    PROBER_EVICT  = 2'd3
   } prober_e;
 
   localparam int unsigned Probers = 4;
 
   typedef struct packed {
-    line_addr_t addr;
-    way_idx_t way;
+    line_addr_t  addr;
+    way_idx_t    way;
     probe_kind_e kind;
   } probe_req_t;
 
@@ -450,42 +450,42 @@ package tst_pkg;
 
   // Data array ports
   typedef struct packed {
-    logic valid;
-    data_src_e src;
-    line_addr_t addr;
-    way_idx_t way;
+    logic        valid;
+    data_src_e   src;
+    line_addr_t  addr;
+    way_idx_t    way;
     victim_idx_t victim;
   } data_snoop_read_t;
 
   typedef struct packed {
     line_addr_t addr;
-    way_idx_t way;
+    way_idx_t   way;
   } data_line_ref_t;
 
   typedef struct packed {
     line_addr_t addr;
-    way_idx_t way;
+    way_idx_t   way;
     line_data_t data;
   } data_fill_t;
 
   typedef struct packed {
     line_addr_t addr;
-    way_idx_t way;
-    logic beat;
+    way_idx_t   way;
+    logic       beat;
     beat_data_t data;
   } data_beat_write_t;
 
   typedef struct packed {
-    line_addr_t addr;
-    way_idx_t way;
+    line_addr_t  addr;
+    way_idx_t    way;
     victim_idx_t victim;
   } victim_capture_t;
 
   // Error events towards the register block
   typedef struct packed {
-    logic valid;
+    logic        valid;
     error_kind_e kind;
-    line_addr_t addr;
+    line_addr_t  addr;
   } error_event_t;
 
   // Event counter pulses

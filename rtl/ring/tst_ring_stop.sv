@@ -8,11 +8,11 @@
 // home-slot reservation, and a local request also waits while its line is in
 // the snoop pipeline.
 module tst_ring_stop #(
-  parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
-  parameter int unsigned RING = 0,
-  parameter type ring_req_t = tst_pkg::ring_req_t,
-  parameter type ring_tok_t = tst_pkg::ring_tok_t,
-  parameter type ring_data_t = tst_pkg::ring_data_t
+  parameter tst_pkg::tst_cfg_t CFG         = tst_pkg::TstCfgDefault,
+  parameter int unsigned       RING        = 0,
+  parameter type               ring_req_t  = tst_pkg::ring_req_t,
+  parameter type               ring_tok_t  = tst_pkg::ring_tok_t,
+  parameter type               ring_data_t = tst_pkg::ring_data_t
 ) (
   input  logic                                              clk_i,
   input  logic                                              rst_ni,

@@ -6,9 +6,9 @@
 // return here and goes on. Everything is combinational from the message,
 // registered state and the stop's own injection decision.
 module tst_ring_take #(
-  parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
-  parameter bit DATA = 1'b0,
-  parameter type msg_t = tst_pkg::ring_tok_t
+  parameter tst_pkg::tst_cfg_t CFG   = tst_pkg::TstCfgDefault,
+  parameter bit                DATA  = 1'b0,
+  parameter type               msg_t = tst_pkg::ring_tok_t
 ) (
   input  logic                                 clk_i,
   input  logic                                 rst_ni,

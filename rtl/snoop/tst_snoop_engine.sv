@@ -4,11 +4,11 @@
 // agent sends on the ring leaves through the engine's outbound queue, in the
 // order it was decided for its line, with the line read just before injection.
 module tst_snoop_engine #(
-  parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
-  parameter int unsigned RING = 0,
-  parameter type ring_req_t = tst_pkg::ring_req_t,
-  parameter type ring_tok_t = tst_pkg::ring_tok_t,
-  parameter type ring_data_t = tst_pkg::ring_data_t
+  parameter tst_pkg::tst_cfg_t CFG         = tst_pkg::TstCfgDefault,
+  parameter int unsigned       RING        = 0,
+  parameter type               ring_req_t  = tst_pkg::ring_req_t,
+  parameter type               ring_tok_t  = tst_pkg::ring_tok_t,
+  parameter type               ring_data_t = tst_pkg::ring_data_t
 ) (
   input  logic                                                 clk_i,
   input  logic                                                 rst_ni,

@@ -6,13 +6,13 @@
 // has an entry for every message of this kind that can be queued at once, so a
 // passing request always finds the message it extends.
 module tst_snoop_open #(
-  parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
-  parameter int unsigned RING = 0,
-  parameter type desc_t = tst_snoop_pkg::snoop_desc_t,
-  parameter type open_entry_t = tst_snoop_pkg::open_entry_t,
-  parameter type open_merge_t = tst_snoop_pkg::open_merge_t,
-  localparam int unsigned Entries = tst_snoop_pkg::open_table_size(CFG),
-  localparam int unsigned IdxBits = tst_snoop_pkg::OpenIdxBits
+  parameter  tst_pkg::tst_cfg_t CFG          = tst_pkg::TstCfgDefault,
+  parameter  int unsigned       RING         = 0,
+  parameter  type               desc_t       = tst_snoop_pkg::snoop_desc_t,
+  parameter  type               open_entry_t = tst_snoop_pkg::open_entry_t,
+  parameter  type               open_merge_t = tst_snoop_pkg::open_merge_t,
+  localparam int unsigned       Entries      = tst_snoop_pkg::open_table_size(CFG),
+  localparam int unsigned       IdxBits      = tst_snoop_pkg::OpenIdxBits
 ) (
   input  logic                            clk_i,
   input  logic                            rst_ni,

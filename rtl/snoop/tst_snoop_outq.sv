@@ -6,12 +6,12 @@
 // window, so the MSHR file can hold local requests behind them, and which have
 // an L1 probe that the core port cannot see yet, so it can hold misses.
 module tst_snoop_outq #(
-  parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
-  parameter type desc_t = tst_snoop_pkg::snoop_desc_t,
-  localparam int unsigned Depth = CFG.RSP_QUEUE_DEPTH,
-  localparam int unsigned PtrBits = $clog2(Depth),
-  localparam int unsigned PoolBits = tst_snoop_pkg::PoolIdxBits + 1,
-  localparam int unsigned OpenBits = tst_snoop_pkg::OpenIdxBits + 1
+  parameter  tst_pkg::tst_cfg_t CFG      = tst_pkg::TstCfgDefault,
+  parameter  type               desc_t   = tst_snoop_pkg::snoop_desc_t,
+  localparam int unsigned       Depth    = CFG.RSP_QUEUE_DEPTH,
+  localparam int unsigned       PtrBits  = $clog2(Depth),
+  localparam int unsigned       PoolBits = tst_snoop_pkg::PoolIdxBits + 1,
+  localparam int unsigned       OpenBits = tst_snoop_pkg::OpenIdxBits + 1
 ) (
   input  logic                                                    clk_i,
   input  logic                                                    rst_ni,
@@ -94,8 +94,7 @@ module tst_snoop_outq #(
     return r;
   endfunction
 
-  function automatic logic line_busy(tst_pkg::busy_line_t [SnoopStages-1:0] busy,
-                                     line_addr_t addr);
+  function automatic logic line_busy(tst_pkg::busy_line_t [SnoopStages-1:0] busy, line_addr_t addr);
     logic hit;
     hit = 1'b0;
     for (int s = 0; s < SnoopStages; s++) begin

@@ -7,17 +7,17 @@
 // write and any L1 probe. Stages 2 and 3 only report their line, so the
 // neighbours hold local traffic for it.
 module tst_snoop_pipe #(
-  parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
-  parameter int unsigned RING = 0,
-  parameter type ring_req_t = tst_pkg::ring_req_t,
-  parameter type desc_t = tst_snoop_pkg::snoop_desc_t,
-  parameter type open_entry_t = tst_snoop_pkg::open_entry_t,
-  parameter type open_merge_t = tst_snoop_pkg::open_merge_t,
-  parameter type return_entry_t = tst_snoop_pkg::return_entry_t,
-  localparam int unsigned Returns = CFG.RETURN_ENTRIES,
-  localparam int unsigned RetIdxBits = tst_snoop_pkg::RetIdxBits,
-  localparam int unsigned OpenEntries = tst_snoop_pkg::open_table_size(CFG),
-  localparam int unsigned OpenIdxBits = tst_snoop_pkg::OpenIdxBits
+  parameter  tst_pkg::tst_cfg_t CFG            = tst_pkg::TstCfgDefault,
+  parameter  int unsigned       RING           = 0,
+  parameter  type               ring_req_t     = tst_pkg::ring_req_t,
+  parameter  type               desc_t         = tst_snoop_pkg::snoop_desc_t,
+  parameter  type               open_entry_t   = tst_snoop_pkg::open_entry_t,
+  parameter  type               open_merge_t   = tst_snoop_pkg::open_merge_t,
+  parameter  type               return_entry_t = tst_snoop_pkg::return_entry_t,
+  localparam int unsigned       Returns        = CFG.RETURN_ENTRIES,
+  localparam int unsigned       RetIdxBits     = tst_snoop_pkg::RetIdxBits,
+  localparam int unsigned       OpenEntries    = tst_snoop_pkg::open_table_size(CFG),
+  localparam int unsigned       OpenIdxBits    = tst_snoop_pkg::OpenIdxBits
 ) (
   input  logic                                                 clk_i,
   input  logic                                                 rst_ni,

@@ -7,14 +7,14 @@
 // next cycle may already take a slot: the stop then sends its line straight
 // from the data array's output register a cycle later.
 module tst_snoop_pool #(
-  parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
-  parameter type ring_tok_t = tst_pkg::ring_tok_t,
-  parameter type ring_data_t = tst_pkg::ring_data_t,
-  parameter type desc_t = tst_snoop_pkg::snoop_desc_t,
-  parameter type open_entry_t = tst_snoop_pkg::open_entry_t,
-  localparam int unsigned Slots = tst_snoop_pkg::PoolEntries,
-  localparam int unsigned SlotBits = tst_snoop_pkg::PoolIdxBits,
-  localparam int unsigned OpenEntries = tst_snoop_pkg::open_table_size(CFG)
+  parameter  tst_pkg::tst_cfg_t CFG          = tst_pkg::TstCfgDefault,
+  parameter  type               ring_tok_t   = tst_pkg::ring_tok_t,
+  parameter  type               ring_data_t  = tst_pkg::ring_data_t,
+  parameter  type               desc_t       = tst_snoop_pkg::snoop_desc_t,
+  parameter  type               open_entry_t = tst_snoop_pkg::open_entry_t,
+  localparam int unsigned       Slots        = tst_snoop_pkg::PoolEntries,
+  localparam int unsigned       SlotBits     = tst_snoop_pkg::PoolIdxBits,
+  localparam int unsigned       OpenEntries  = tst_snoop_pkg::open_table_size(CFG)
 ) (
   input  logic                                                      clk_i,
   input  logic                                                      rst_ni,
@@ -310,8 +310,8 @@ module tst_snoop_pool #(
     for (int i = 0; i < Slots; i++) begin
       // One way free and one victim release a cycle, the data side first
       tok_cand[i] = eligible[i] && !is_data[i] && !line_in_stage01(desc_q[i].desc.addr) &&
-        !(desc_q[i].desc.free_way && (free_full || (head_valid && head_desc.desc.free_way))) &&
-        !(desc_q[i].victim_release && head_valid && head_desc.victim_release);
+          !(desc_q[i].desc.free_way && (free_full || (head_valid && head_desc.desc.free_way))) &&
+          !(desc_q[i].victim_release && head_valid && head_desc.victim_release);
     end
     tok_sel  = oldest(tok_cand);
     tok_slot = encode(tok_sel);
@@ -584,7 +584,7 @@ module tst_snoop_pool #(
   a_probe_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     probe_valid_o && !probe_ready_i |=> probe_valid_o && $stable(
-    probe_o
+      probe_o
   ))
   else $error("tst_snoop_pool: probe request changed before it was taken");
 

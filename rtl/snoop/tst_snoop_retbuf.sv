@@ -3,11 +3,11 @@
 // ring stays taken until that message has left, which bounds the returns in
 // the outbound queue by the buffer size.
 module tst_snoop_retbuf #(
-  parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
-  parameter type ring_tok_t = tst_pkg::ring_tok_t,
-  parameter type return_entry_t = tst_snoop_pkg::return_entry_t,
-  localparam int unsigned Entries = CFG.RETURN_ENTRIES,
-  localparam int unsigned IdxBits = tst_snoop_pkg::RetIdxBits
+  parameter  tst_pkg::tst_cfg_t CFG            = tst_pkg::TstCfgDefault,
+  parameter  type               ring_tok_t     = tst_pkg::ring_tok_t,
+  parameter  type               return_entry_t = tst_snoop_pkg::return_entry_t,
+  localparam int unsigned       Entries        = CFG.RETURN_ENTRIES,
+  localparam int unsigned       IdxBits        = tst_snoop_pkg::RetIdxBits
 ) (
   input  logic                        clk_i,
   input  logic                        rst_ni,

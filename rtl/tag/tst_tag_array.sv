@@ -5,12 +5,12 @@
 // take the token fields' write port. Every read result is merged with the
 // writes that had not landed when the RAM was read.
 module tst_tag_array #(
-  parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
-  parameter type tag_way_t = tst_pkg::tag_way_t,
-  parameter type tag_update_t = tst_pkg::tag_update_t,
-  parameter type busy_line_t = tst_pkg::busy_line_t,
-  parameter type snoop_tag_write_t = tst_pkg::snoop_tag_write_t,
-  parameter type tag_fill_t = tst_pkg::tag_fill_t
+  parameter tst_pkg::tst_cfg_t CFG               = tst_pkg::TstCfgDefault,
+  parameter type               tag_way_t         = tst_pkg::tag_way_t,
+  parameter type               tag_update_t      = tst_pkg::tag_update_t,
+  parameter type               busy_line_t       = tst_pkg::busy_line_t,
+  parameter type               snoop_tag_write_t = tst_pkg::snoop_tag_write_t,
+  parameter type               tag_fill_t        = tst_pkg::tag_fill_t
 ) (
   input  logic                                                      clk_i,
   input  logic                                                      rst_ni,
@@ -257,7 +257,7 @@ module tst_tag_array #(
     for (int unsigned writer = 0; writer < Writers; writer++) begin
       for (int unsigned other = 0; other < Writers; other++) begin
         same[writer][other] = (other != writer) && request_q[other].valid &&
-          same_line(request_q[writer], request_q[other]);
+            same_line(request_q[writer], request_q[other]);
       end
     end
   end
@@ -517,7 +517,7 @@ module tst_tag_array #(
       words = merge(snoop_words[set[0]], set, pending[set[0]]);
       for (int unsigned way = 0; way < CFG.WAYS; way++) begin
         snoop_rd_ways_o[ring][way] = ring_active[ring] ?
-          to_way(words[way*WordBits+:WordBits], set) : '0;
+            to_way(words[way*WordBits+:WordBits], set) : '0;
       end
     end
   end
@@ -565,7 +565,7 @@ module tst_tag_array #(
     a_upd_hold :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       upd_valid_i[writer] && !upd_ready_o[writer] |=> upd_valid_i[writer] && $stable(
-      upd_i[writer]
+        upd_i[writer]
     ))
     else $error("tst_tag_array: writer %0d dropped or changed a pending update", writer);
   end
@@ -593,16 +593,16 @@ module tst_tag_array #(
 
   a_one_grant_per_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-    grant & {request_q[2].set[0], request_q[1].set[0], request_q[0].set[0]}
+      grant & {request_q[2].set[0], request_q[1].set[0], request_q[0].set[0]}
   ) && $onehot0(
-    grant & ~{request_q[2].set[0], request_q[1].set[0], request_q[0].set[0]}
+      grant & ~{request_q[2].set[0], request_q[1].set[0], request_q[0].set[0]}
   ))
   else $error("tst_tag_array: two core-side writes granted in one bank");
 
   a_core_read_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     core_rd_valid_i && !core_rd_ready_o |=> core_rd_valid_i && $stable(
-    core_rd_addr_i
+      core_rd_addr_i
   ))
   else $error("tst_tag_array: core read dropped or changed while waiting");
 
@@ -693,10 +693,18 @@ module tst_tag_array #(
     else
       $error(
           "tst_tag_array: L1-bit write for tag %h lands on set %0d way %0d holding tag %h",
-          $sampled(granted[bank].word[WordBits-1:StateBits]),
-          $sampled(granted[bank].set),
-          $sampled(granted[bank].way),
-          $sampled(shadow_tag_q[granted[bank].set][granted[bank].way])
+          $sampled(
+              granted[bank].word[WordBits-1:StateBits]
+          ),
+          $sampled(
+              granted[bank].set
+          ),
+          $sampled(
+              granted[bank].way
+          ),
+          $sampled(
+              shadow_tag_q[granted[bank].set][granted[bank].way]
+          )
       );
   end
 

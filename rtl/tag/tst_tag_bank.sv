@@ -142,13 +142,13 @@ module tst_tag_bank #(
 
   a_line_write_masked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) line_wr_valid_i |-> token_part(
-    line_wr_mask_i
+      line_wr_mask_i
   ) == '0)
   else $error("tst_tag_bank: token fields on the line write port");
 
   a_token_write_masked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) token_wr_valid_i |-> line_part(
-    token_wr_mask_i
+      token_wr_mask_i
   ) == '0)
   else $error("tst_tag_bank: line fields on the token write port");
 `endif

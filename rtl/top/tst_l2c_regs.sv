@@ -4,10 +4,10 @@
 // unit reports errors and event pulses on its own slot; errors set sticky
 // status bits and the first one since the status was last all clear is kept.
 module tst_l2c_regs #(
-  parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault,
-  parameter int unsigned REPORTERS = 7,
-  parameter type error_event_t = tst_pkg::error_event_t,
-  parameter type event_pulses_t = tst_pkg::event_pulses_t
+  parameter tst_pkg::tst_cfg_t CFG            = tst_pkg::TstCfgDefault,
+  parameter int unsigned       REPORTERS      = 7,
+  parameter type               error_event_t  = tst_pkg::error_event_t,
+  parameter type               event_pulses_t = tst_pkg::event_pulses_t
 ) (
   input  logic                                         clk_i,
   input  logic                                         rst_ni,
@@ -264,8 +264,9 @@ module tst_l2c_regs #(
   // APB protocol seen from the master
   // PENABLE may be shared between slaves, so only a selected access phase is checked
   a_access_after_setup :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    apb_psel_i && apb_penable_i |-> $past(apb_psel_i))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_psel_i && apb_penable_i |-> $past(
+      apb_psel_i
+  ))
   else $error("tst_l2c_regs: access phase without a setup phase");
 
   a_setup_then_access :
