@@ -62,7 +62,7 @@ VERILATOR_ERROR_RE := ^(\[[^]]*\] )?%(Error|Fatal)
 VERILATOR_SIM := verilator "$(VERILATOR_COMPILE)" "$(VERILATOR_RUN)" "$(VERILATOR_ERROR_RE)"
 TEST_SIMS := --sim $(VERILATOR_SIM) --sim $(SIM_NAME) "$(SIM_COMPILE)" "$(SIM_RUN)" "$(SIM_ERROR_RE)"
 
-.PHONY: all lint elab test model synth mutants mutants-draw versions clean FORCE
+.PHONY: all lint elab test regress model synth mutants mutants-draw versions clean FORCE
 
 all: lint elab test
 
@@ -135,6 +135,12 @@ elab:
 
 test:
 	python3 dv/run_tests.py --jobs $(JOBS) $(TEST_SIMS) $(addprefix --only ,$(TEST_DIRS))
+
+# The release regression: every test of make test and those of the regress.list
+# files (more seeds, long soaks, the full-size option builds), in its own folder
+regress:
+	python3 dv/run_tests.py --jobs $(JOBS) $(TEST_SIMS) --lists tests.list regress.list \
+	  --build $(BUILD)/regress $(addprefix --only ,$(TEST_DIRS))
 
 model:
 	$(MAKE) -C model

@@ -44,19 +44,24 @@ class Test:
         return "1"
 
 
-def discover(only):
-    """Test directories, each with its tests in file order."""
+def discover(only, list_names):
+    """Test directories, each with its tests in file order, list by list."""
     found = {}
-    for tests_list in sorted((ROOT / "dv").rglob("tests.list")):
-        directory = tests_list.parent.relative_to(ROOT).as_posix()
+    places = sorted({path.parent for name in list_names for path in (ROOT / "dv").rglob(name)})
+    for place in places:
+        directory = place.relative_to(ROOT).as_posix()
         if only and directory not in only:
             continue
         tests = []
-        for line in tests_list.read_text().splitlines():
-            words = line.split("#", 1)[0].split()
-            if words:
-                tests.append(Test(directory, words[0], words[1:]))
-        found[directory] = tests
+        for name in list_names:
+            if not (place / name).exists():
+                continue
+            for line in (place / name).read_text().splitlines():
+                words = line.split("#", 1)[0].split()
+                if words:
+                    tests.append(Test(directory, words[0], words[1:]))
+        if tests:
+            found[directory] = tests
     return found
 
 
@@ -187,6 +192,8 @@ def main():
                         help="a simulator: name, compile and run command templates, "
                              "and a regular expression for its error lines")
     parser.add_argument("--only", action="append", help="a test directory to run")
+    parser.add_argument("--lists", nargs="+", default=["tests.list"],
+                        help="names of the test list files to read in each directory")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=600, help="seconds per test")
     parser.add_argument("--compile-timeout", type=int, default=1200)
@@ -210,7 +217,7 @@ def main():
         sys.exit(1 if summarize(results, known, extra) else 0)
 
     sims = [Simulator(*spec) for spec in args.sim]
-    directories = discover(args.only)
+    directories = discover(args.only, args.lists)
     if not sims or not directories:
         print("no simulator or no test directory")
         print("0 passed, 1 failed")
