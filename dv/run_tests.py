@@ -92,19 +92,32 @@ def expand(template, **fields):
 
 
 def run_logged(command, log_path, timeout, cwd=ROOT):
-    """Run in its own process group; return the exit code, or None on a time-out."""
+    """Run in its own process group; return the exit code (None on a time-out) and
+    the CPU seconds of the command and every process it waited for."""
     with open(log_path, "w") as log:
         log.write("# " + shlex.join(command) + "\n")
         log.flush()
         process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
                                    stdin=subprocess.DEVNULL, start_new_session=True)
-        try:
-            return process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            log.write(f"\n# killed after {timeout} s\n")
-            return None
+
+        # Reaped here rather than by Popen, so that wait4 gives the CPU time
+        deadline = time.monotonic() + timeout
+        pause = 0.01
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                process.returncode = os.waitstatus_to_exitcode(status)
+                cpu = usage.ru_utime + usage.ru_stime
+                log.write(f"\n# {cpu:.1f} CPU s\n")
+                return process.returncode, cpu
+            if time.monotonic() > deadline:
+                os.killpg(process.pid, signal.SIGKILL)
+                pid, status, usage = os.wait4(process.pid, 0)
+                process.returncode = os.waitstatus_to_exitcode(status)
+                log.write(f"\n# killed after {timeout} s\n")
+                return None, usage.ru_utime + usage.ru_stime
+            time.sleep(pause)
+            pause = min(0.5, pause * 2)
 
 
 def compile_directory(sim, directory, build_root, timeout, jobs):
@@ -112,8 +125,8 @@ def compile_directory(sim, directory, build_root, timeout, jobs):
     out.mkdir(parents=True, exist_ok=True)
     command = expand(sim.compile_cmd, files=f"{directory}/files.f", out=out, jobs=jobs)
     start = time.monotonic()
-    code = run_logged(command, out / "compile.log", timeout)
-    return code == 0, out, time.monotonic() - start
+    code, cpu = run_logged(command, out / "compile.log", timeout)
+    return code == 0, out, time.monotonic() - start, cpu
 
 
 def judge(code, log_text, sim):
@@ -129,14 +142,22 @@ def judge(code, log_text, sim):
     return True, ""
 
 
+def coverage_file(out, test_name):
+    """Where a run that counts coverage writes its data ({coverage} in a run command)."""
+    return out / "coverage" / f"{test_name}.dat"
+
+
 def run_test(sim, test, out, timeout):
     log_path = out / f"{test.name}.log"
+    coverage = coverage_file(out, test.name)
+    coverage.parent.mkdir(parents=True, exist_ok=True)
+    coverage.unlink(missing_ok=True)
     command = expand(sim.run_cmd, files=f"{test.directory}/files.f", out=out, seed=test.seed,
-                     plusargs=test.plusargs)
+                     plusargs=test.plusargs, test=test.name, coverage=coverage)
     start = time.monotonic()
-    code = run_logged(command, log_path, timeout)
+    code, cpu = run_logged(command, log_path, timeout)
     passed, reason = judge(code, log_path.read_text(errors="replace"), sim)
-    return passed, reason, time.monotonic() - start
+    return passed, reason, time.monotonic() - start, cpu
 
 
 def summarize(results, known, extra):
@@ -194,6 +215,8 @@ def main():
     parser.add_argument("--known", default=str(ROOT / "dv" / "known_issues.list"))
     parser.add_argument("--checks", action="append", default=[],
                         help="file of named check results (name pass|fail) to count too")
+    parser.add_argument("--merge-results", action="store_true",
+                        help="keep the results of tests not run this time in results.tsv")
     parser.add_argument("--summary-only", action="store_true",
                         help="count the results of the last run and the checks, run nothing")
     args = parser.parse_args()
@@ -287,10 +310,11 @@ def main():
             for future in done:
                 kind, sim, item = pending.pop(future)
                 if kind == "build":
-                    ok, out, seconds = future.result()
+                    ok, out, seconds, cpu = future.result()
                     status = "built" if ok else "BUILD FAILED"
                     where = "" if ok else f", see {out / 'compile.log'}"
-                    print(f"{status}  {sim.name} {item} ({seconds:.0f} s){where}", flush=True)
+                    print(f"{status}  {sim.name} {item} ({seconds:.0f} s, {cpu:.0f} CPU s){where}",
+                          flush=True)
                     for test in directories[item]:
                         if ok:
                             waiting = test_pool.submit(test_when_free, next(queued), sim, test, out)
@@ -299,16 +323,27 @@ def main():
                             results.append((sim.name, test.key, False))
                             print(f"FAIL  {sim.name} {test.key}: not built", flush=True)
                 else:
-                    passed, reason, seconds = future.result()
+                    passed, reason, seconds, cpu = future.result()
                     results.append((sim.name, item.key, passed))
                     tag = "PASS" if passed else ("KNOWN" if item.key in known else "FAIL")
                     detail = "" if passed else f": {reason}"
-                    print(f"{tag}  {sim.name} {item.key} ({seconds:.1f} s){detail}", flush=True)
+                    print(f"{tag}  {sim.name} {item.key} ({seconds:.1f} s, {cpu:.1f} CPU s){detail}",
+                          flush=True)
 
     results.sort()
     build_root.mkdir(parents=True, exist_ok=True)
-    results_path.write_text("".join(f"{sim}\t{key}\t{'pass' if ok else 'fail'}\n"
-                                    for sim, key, ok in results))
+    rows = [(sim, key, "pass" if ok else "fail") for sim, key, ok in results]
+
+    # A partial rerun (the coverage target's) keeps the rows of every other
+    # directory and simulator from the last full run
+    if args.merge_results and results_path.exists():
+        rerun = {(sim, key) for sim, key, _ in rows}
+        for line in results_path.read_text().splitlines():
+            sim, key, status = line.split("\t")[:3]
+            if (sim, key) not in rerun:
+                rows.append((sim, key, status))
+        rows.sort()
+    results_path.write_text("".join(f"{sim}\t{key}\t{status}\n" for sim, key, status in rows))
     sys.exit(1 if summarize(results, known, extra) else 0)
 
 
