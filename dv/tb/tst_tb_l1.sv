@@ -274,6 +274,7 @@ module tst_tb_l1 #(
       end
     end
     if (dirty) env::count_cover("probe answered dirty");
+    env::cover_probe(probe.kind, had_copy, dirty, wb_held.exists(addr));
     answer_index = 0;
     answer_count = dirty ? 2 : 1;
     for (int beat = 0; beat < 2; beat++) begin

@@ -273,6 +273,146 @@ package tst_tb_pkg;
   // Cover points: hits per named event
   int unsigned cover_count[string];
 
+  // The test plan's cover points, also kept in the coverage data. The names
+  // counted by count_cover map onto these; other names are counted only.
+  typedef enum int {
+    COVER_NONE,
+    COVER_REQUEST_GETS,
+    COVER_REQUEST_GETM,
+    COVER_REQUEST_COLLECT,
+    COVER_MEMORY_ANSWER,
+    COVER_MEMORY_ANSWER_WIDENED,
+    COVER_EVERYTHING_HANDED_ON,
+    COVER_PRIO_AND_LINE_WITH_SOME_TOKENS,
+    COVER_LINE_AND_TOKENS_WITHOUT_PRIO,
+    COVER_TOKEN_ANSWER,
+    COVER_ANSWER_WITH_STORE_PENDING,
+    COVER_ANSWER_WITH_FDEST_BEYOND_DEST,
+    COVER_VICTIM_HOME_WITH_ALL_TOKENS,
+    COVER_TOKENS_HOME,
+    COVER_COPY_TAKE,
+    COVER_RETURN_FORMED,
+    COVER_HOME_SLOT_RESERVED,
+    COVER_PROBE_INVALIDATE,
+    COVER_PROBE_DOWNGRADE,
+    COVER_PROBE_ANSWERED_DIRTY,
+    COVER_PROBE_ANSWERED_FROM_WRITEBACK,
+    COVER_READ_SHARED_GRANTED_UNIQUE,
+    COVER_READ_SHARED_GRANTED_SHARED,
+    COVER_DATALESS_UPGRADE_GRANT,
+    COVER_UPGRADE_ANSWERED_WITH_DATA,
+    COVER_UPGRADE_COMPLETED_IN_L2,
+    COVER_STORE_HIT_AFTER_EXCLUSIVE_GRANT,
+    COVER_ALL_TOKENS_FROM_ANOTHER_AGENT,
+    COVER_MERGED_READ_SHARED_OVER_ALL_TOKENS,
+    COVER_VICTIM_BUFFER_FULL,
+    COVER_REQUEST_MET_WAITING_VICTIM,
+    COVER_COLLECT_OFFER_WAITED,
+    COVER_COLLECT_OFFER_DROPPED,
+    COVER_RETURN_OFFER_WAITED,
+    COVER_RETURN_OFFER_DROPPED
+  } cover_point_e;
+
+  typedef enum int {
+    PROBE_FOUND_NOTHING,
+    PROBE_FOUND_CLEAN,
+    PROBE_FOUND_DIRTY,
+    PROBE_FOUND_WRITEBACK
+  } probe_found_e;
+
+  covergroup plan_cover_cg with function sample (cover_point_e point);
+    plan: coverpoint point {
+      bins request_gets = {COVER_REQUEST_GETS};
+      bins request_getm = {COVER_REQUEST_GETM};
+      bins request_collect = {COVER_REQUEST_COLLECT};
+      bins memory_answer = {COVER_MEMORY_ANSWER};
+      bins memory_answer_widened = {COVER_MEMORY_ANSWER_WIDENED};
+      bins everything_handed_on = {COVER_EVERYTHING_HANDED_ON};
+      bins prio_and_line_with_some_tokens = {COVER_PRIO_AND_LINE_WITH_SOME_TOKENS};
+      bins line_and_tokens_without_prio = {COVER_LINE_AND_TOKENS_WITHOUT_PRIO};
+      bins token_answer = {COVER_TOKEN_ANSWER};
+      bins answer_with_store_pending = {COVER_ANSWER_WITH_STORE_PENDING};
+      bins answer_with_fdest_beyond_dest = {COVER_ANSWER_WITH_FDEST_BEYOND_DEST};
+      bins victim_home_with_all_tokens = {COVER_VICTIM_HOME_WITH_ALL_TOKENS};
+      bins tokens_home = {COVER_TOKENS_HOME};
+      bins copy_take = {COVER_COPY_TAKE};
+      bins return_formed = {COVER_RETURN_FORMED};
+      bins home_slot_reserved = {COVER_HOME_SLOT_RESERVED};
+      bins probe_invalidate = {COVER_PROBE_INVALIDATE};
+      bins probe_downgrade = {COVER_PROBE_DOWNGRADE};
+      bins probe_answered_dirty = {COVER_PROBE_ANSWERED_DIRTY};
+      bins probe_answered_from_writeback = {COVER_PROBE_ANSWERED_FROM_WRITEBACK};
+      bins read_shared_granted_unique = {COVER_READ_SHARED_GRANTED_UNIQUE};
+      bins read_shared_granted_shared = {COVER_READ_SHARED_GRANTED_SHARED};
+      bins dataless_upgrade_grant = {COVER_DATALESS_UPGRADE_GRANT};
+      bins upgrade_answered_with_data = {COVER_UPGRADE_ANSWERED_WITH_DATA};
+      bins upgrade_completed_in_l2 = {COVER_UPGRADE_COMPLETED_IN_L2};
+      bins store_hit_after_exclusive_grant = {COVER_STORE_HIT_AFTER_EXCLUSIVE_GRANT};
+      bins all_tokens_from_another_agent = {COVER_ALL_TOKENS_FROM_ANOTHER_AGENT};
+      bins merged_read_shared_over_all_tokens = {COVER_MERGED_READ_SHARED_OVER_ALL_TOKENS};
+      bins victim_buffer_full = {COVER_VICTIM_BUFFER_FULL};
+      bins request_met_waiting_victim = {COVER_REQUEST_MET_WAITING_VICTIM};
+      bins collect_offer_waited = {COVER_COLLECT_OFFER_WAITED};
+      bins collect_offer_dropped = {COVER_COLLECT_OFFER_DROPPED};
+      bins return_offer_waited = {COVER_RETURN_OFFER_WAITED};
+      bins return_offer_dropped = {COVER_RETURN_OFFER_DROPPED};
+    }
+  endgroup
+
+  covergroup probe_cover_cg with function sample (probe_kind_e kind, probe_found_e found);
+    probe_kind: coverpoint kind {
+      bins invalidate = {PROBE_INVALIDATE};
+      bins downgrade = {PROBE_DOWNGRADE};
+    }
+    probe_found: coverpoint found {
+      bins nothing = {PROBE_FOUND_NOTHING};
+      bins clean = {PROBE_FOUND_CLEAN};
+      bins dirty = {PROBE_FOUND_DIRTY};
+      bins writeback = {PROBE_FOUND_WRITEBACK};
+    }
+    kind_x_found: cross probe_kind, probe_found;
+  endgroup
+
+  function automatic cover_point_e plan_cover_point(string name);
+    case (name)
+      "request REQ_GETS": return COVER_REQUEST_GETS;
+      "request REQ_GETM": return COVER_REQUEST_GETM;
+      "request REQ_COLLECT": return COVER_REQUEST_COLLECT;
+      "memory answer": return COVER_MEMORY_ANSWER;
+      "memory answer widened by a later request": return COVER_MEMORY_ANSWER_WIDENED;
+      "everything handed on": return COVER_EVERYTHING_HANDED_ON;
+      "P and line handed on with some tokens": return COVER_PRIO_AND_LINE_WITH_SOME_TOKENS;
+      "line and tokens without P": return COVER_LINE_AND_TOKENS_WITHOUT_PRIO;
+      "token answer": return COVER_TOKEN_ANSWER;
+      "answer with store-pending": return COVER_ANSWER_WITH_STORE_PENDING;
+      "answer with fdest beyond dest": return COVER_ANSWER_WITH_FDEST_BEYOND_DEST;
+      "victim home with all tokens": return COVER_VICTIM_HOME_WITH_ALL_TOKENS;
+      "tokens home": return COVER_TOKENS_HOME;
+      "copy take": return COVER_COPY_TAKE;
+      "return formed": return COVER_RETURN_FORMED;
+      "home slot reserved": return COVER_HOME_SLOT_RESERVED;
+      "probe PROBE_INVALIDATE": return COVER_PROBE_INVALIDATE;
+      "probe PROBE_DOWNGRADE": return COVER_PROBE_DOWNGRADE;
+      "probe answered dirty": return COVER_PROBE_ANSWERED_DIRTY;
+      "probe answered from the writeback buffer": return COVER_PROBE_ANSWERED_FROM_WRITEBACK;
+      "read-shared granted unique": return COVER_READ_SHARED_GRANTED_UNIQUE;
+      "read-shared granted shared": return COVER_READ_SHARED_GRANTED_SHARED;
+      "dataless upgrade grant": return COVER_DATALESS_UPGRADE_GRANT;
+      "upgrade answered with data": return COVER_UPGRADE_ANSWERED_WITH_DATA;
+      "upgrade completed in the L2": return COVER_UPGRADE_COMPLETED_IN_L2;
+      "store hit after an exclusive grant": return COVER_STORE_HIT_AFTER_EXCLUSIVE_GRANT;
+      "all 16 tokens from another agent": return COVER_ALL_TOKENS_FROM_ANOTHER_AGENT;
+      "merged read-shared over all 16 tokens": return COVER_MERGED_READ_SHARED_OVER_ALL_TOKENS;
+      "victim buffer full": return COVER_VICTIM_BUFFER_FULL;
+      "request met a waiting victim": return COVER_REQUEST_MET_WAITING_VICTIM;
+      "evict COLLECT offer waited for a busy line": return COVER_COLLECT_OFFER_WAITED;
+      "evict COLLECT offer dropped after a claim": return COVER_COLLECT_OFFER_DROPPED;
+      "evict return offer waited for a busy line": return COVER_RETURN_OFFER_WAITED;
+      "evict return offer dropped after a claim": return COVER_RETURN_OFFER_DROPPED;
+      default: return COVER_NONE;
+    endcase
+  endfunction
+
   // Stop whose first reset is released one cycle after the others, or -1
   int late_stop = -1;
 
@@ -303,8 +443,19 @@ package tst_tb_pkg;
       probe_answers.push_back(answer);
     endfunction
 
+    static plan_cover_cg plan_cover = new();
+    static probe_cover_cg probe_cover = new();
+
     static function void count_cover(string name);
+      cover_point_e point = plan_cover_point(name);
       cover_count[name] = cover_count.exists(name) ? cover_count[name] + 1 : 1;
+      if (point != COVER_NONE) plan_cover.sample(point);
+    endfunction
+
+    static function void cover_probe(probe_kind_e kind, bit had_copy, bit dirty, bit writeback);
+      probe_found_e found = !had_copy ? PROBE_FOUND_NOTHING :
+          writeback ? PROBE_FOUND_WRITEBACK : dirty ? PROBE_FOUND_DIRTY : PROBE_FOUND_CLEAN;
+      probe_cover.sample(kind, found);
     endfunction
 
     static function void report_cover();
