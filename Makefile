@@ -54,15 +54,21 @@ VERILATOR_LINT := verilator --lint-only -Wall --quiet-stats lint/verilator.vlt
 SLANG_LINT := slang --quiet -Werror
 
 # Simulation in Verilator, the other simulator comes from tools/tools.mk
-# Unique X values let a test start from a random state with +verilator+rand+reset+2
+# Unique X values let a test start from a random state with +verilator+rand+reset+2.
+# The test build is also the coverage build: every run writes its line, branch
+# and covergroup counts to {coverage}, and make coverage merges them.
+# The C++ is built at -O1 because -Os spends most of a ring's build on the
+# testbench's coroutines for little gain in run time.
+VERILATOR_COVERAGE := --coverage-line --coverage-user
+VERILATOR_CXX_OPT := -MAKEFLAGS 'OPT_FAST=-O1 OPT_GLOBAL=-O1'
 VERILATOR_COMPILE := verilator --binary --assert --timing -Wno-fatal -O2 --x-assign unique --x-initial unique \
-  -f {files} --top-module tb -Mdir {out}/obj -j {jobs}
-VERILATOR_RUN := {out}/obj/Vtb {plusargs}
+  $(VERILATOR_COVERAGE) $(VERILATOR_CXX_OPT) -f {files} --top-module tb -Mdir {out}/obj -j {jobs}
+VERILATOR_RUN := {out}/obj/Vtb +verilator+coverage+file+{coverage} {plusargs}
 VERILATOR_ERROR_RE := ^(\[[^]]*\] )?%(Error|Fatal)
 VERILATOR_SIM := verilator "$(VERILATOR_COMPILE)" "$(VERILATOR_RUN)" "$(VERILATOR_ERROR_RE)"
 TEST_SIMS := --sim $(VERILATOR_SIM) --sim $(SIM_NAME) "$(SIM_COMPILE)" "$(SIM_RUN)" "$(SIM_ERROR_RE)"
 
-.PHONY: all lint elab test model synth mutants mutants-draw versions clean FORCE
+.PHONY: all lint elab test coverage model synth mutants mutants-draw versions clean FORCE
 
 all: lint elab test
 
@@ -135,6 +141,13 @@ elab:
 
 test:
 	python3 dv/run_tests.py --jobs $(JOBS) $(TEST_SIMS) $(addprefix --only ,$(TEST_DIRS))
+
+# Merges the coverage of make test's Verilator runs and reports it per unit.
+# Directories whose runs are missing or older than their sources are run
+# first. Exclusions and unhit cover points are in dv/coverage/exclusions.txt.
+# With TEST_DIRS the figures cover those directories only and the target fails.
+coverage:
+	python3 dv/coverage/report_coverage.py --jobs $(JOBS) --sim $(VERILATOR_SIM) $(addprefix --only ,$(TEST_DIRS))
 
 model:
 	$(MAKE) -C model
