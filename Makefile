@@ -56,10 +56,12 @@ SLANG_LINT := slang --quiet -Werror
 # Simulation in Verilator, the other simulator comes from tools/tools.mk
 # Unique X values let a test start from a random state with +verilator+rand+reset+2.
 # The test build is also the coverage build: every run writes its line, branch
-# and covergroup counts to {coverage}, and make coverage merges them.
-# The C++ is built at -O1 because -Os spends most of a ring's build on the
-# testbench's coroutines for little gain in run time.
-VERILATOR_COVERAGE := --coverage-line --coverage-user
+# and covergroup counts to {coverage}, and make coverage merges them. The
+# testbench is left uninstrumented (dv/coverage/coverage.vlt) because its
+# classes dominate the C++ build.
+# The C++ is built at -O1 rather than Verilator's -Os, whose build of the
+# testbench's coroutines takes most of a build's time.
+VERILATOR_COVERAGE := dv/coverage/coverage.vlt --coverage-line --coverage-user
 VERILATOR_CXX_OPT := -MAKEFLAGS 'OPT_FAST=-O1 OPT_GLOBAL=-O1'
 VERILATOR_COMPILE := verilator --binary --assert --timing -Wno-fatal -O2 --x-assign unique --x-initial unique \
   $(VERILATOR_COVERAGE) $(VERILATOR_CXX_OPT) -f {files} --top-module tb -Mdir {out}/obj -j {jobs}

@@ -108,9 +108,13 @@ def verilator_summary(text):
     summary = {}
     for kind in CODE_TYPES + ("covergroup",):
         match = re.search(rf"^\s*{kind}\s*:\s*[\d.]+%\s*\(\s*(\d+)/\s*(\d+)\)", text, re.MULTILINE)
-        if not match:
+        if match:
+            summary[kind] = (int(match.group(1)), int(match.group(2)))
+        elif kind != "covergroup":
             raise Failure(f"verilator_coverage printed no {kind} summary")
-        summary[kind] = (int(match.group(1)), int(match.group(2)))
+
+    # The covergroup line is left out when the data holds no covergroup
+    summary.setdefault("covergroup", (0, 0))
     return summary
 
 
@@ -208,6 +212,9 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
     checks = Path(args.checks)
     checks.parent.mkdir(parents=True, exist_ok=True)
+
+    # A crash must leave a failed check behind, not the last run's results
+    checks.write_text("coverage:data fail\n")
     try:
         verdicts = report(args, out)
     except Failure as error:
@@ -331,7 +338,7 @@ def report(args, out):
             row.append(f"{value:6.1f}% {hit:>5}/{total:<5}")
         text.append(" ".join(row) + ("  pass" if ok else "  FAIL"))
         verdicts.append((name, ok))
-    shared = sorted({path for path in code if unit_of(path) is None})
+    shared = sorted({key[0] for key in code if unit_of(key[0]) is None})
     text += ["", "In the total only: " + ", ".join(shared), ""]
 
     unhit = [name for name, count in sorted(bins.items()) if not count]
