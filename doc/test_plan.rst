@@ -667,7 +667,13 @@ answers a read with data. Token-only answers under load are not measured.
 Cover points
 ------------
 
-Each test prints one ``cover NAME COUNT`` line per cover point that it hit.
+Each test prints one ``cover NAME COUNT`` line per cover point that it hit,
+and every point of the list below is also a bin of the covergroup
+``plan_cover_cg`` in ``tst_tb_pkg``, so that the Verilator runs keep it in
+their coverage data and ``make coverage`` can merge it over every test (see
+`Coverage`_). The covergroup ``probe_cover_cg`` crosses each L1 probe's kind
+with what the L1 held for it (nothing, a clean copy, a dirty copy, or the
+line in its writeback buffer).
 
 .. list-table::
    :header-rows: 1
@@ -932,11 +938,140 @@ Measured figures, all from the other simulator with seed 1:
      - last store 282 cycles after the first request (target 400)
      - ``full_ring/all_writers``, ``full_ring_small/all_writers``
 
+Coverage
+--------
+
+The Verilator build of every test directory is also its coverage build. It is
+made with line coverage, in which Verilator counts each statement block as a
+line point and each arm of an ``if``, ``case`` or ``?:`` as a branch point,
+and with user coverage for the covergroups. Every run writes its counts to
+``build/test/verilator/<directory>/coverage/<test>.dat``, so ``make test``
+leaves the data behind and ``make coverage`` only merges and reports it.
+
+``make coverage`` merges the runs of every directory that builds in Verilator
+with ``verilator_coverage`` and reads the merged file with
+``dv/coverage/report_coverage.py``. A directory is run first (``make test``'s
+Verilator side only) when it has no build, when one of its tests has no log,
+or when a file that its ``files.f`` names is newer than its build. The target
+writes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - contents
+   * - ``build/coverage/report.txt``
+     - lines and branches per unit and in total, the cover points, the runs
+       that left no data, and exclusions that matched nothing
+   * - ``build/coverage/holes.txt``
+     - every point never hit and every point excluded, with its source line
+   * - ``build/coverage/annotated/``
+     - the sources annotated by ``verilator_coverage``
+   * - ``build/checks/coverage.txt``
+     - ``coverage:<unit> pass`` or ``fail`` for each unit and the total,
+       ``coverage:cover_points``, counted by CI with the tests
+
+A point belongs to the unit of its file, ``rtl/<unit>/``, and
+``rtl/top/tst_l2c_regs.sv`` is the unit ``regs``. ``rtl/top/tst_l2c.sv``,
+``rtl/lib/`` and ``rtl/pkg/`` count in the total only. A new file or unit
+directory is picked up without a change to the script. Points are merged over
+builds, parameter sets and instances, so a branch counts as hit when any build
+took it. A unit, or the total, passes with at least 90% of its line points and
+90% of its branch points hit. The cover point check passes when every bin is
+hit or listed with its reason. A line of the coverage data that the script
+cannot read, or a count that differs from ``verilator_coverage``'s own
+summary, fails the target, and so does a directory without data.
+``make coverage TEST_DIRS=...`` reports on those directories alone and fails,
+because the figures are partial.
+
+The second simulator counts no coverage. The directories that run only there
+(``full_ring`` and the three ``full_size_*`` directories) therefore add
+nothing to the figures. Their options are covered by the 16-set builds.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` holds every exclusion with its reason, and
+nothing else leaves the figures. Only code that cannot be reached in a
+correct design goes there. The assertions and the logic that only feeds them
+sit between ```ifndef SYNTHESIS`` and its ```endif``, and one entry takes all
+of them out of the units (not out of ``rtl/lib/``, where the same guard holds
+the RAM models that the simulation uses). Unhit cover points are listed in the
+same file. The list below gives the current entries.
+
+.. list-table::
+   :header-rows: 1
+
+   * - entry
+     - points
+     - reason
+   * - ```ifndef SYNTHESIS`` blocks of every unit
+     - 28 in the unit benches' data
+     - assertions and the logic that only feeds them are not product code
+
+Figures
+~~~~~~~
+
+Note that Verilator gives continuous assignments no point, so the figures
+cover the procedural blocks (``always_comb``, ``always_ff`` and functions),
+which hold nearly all of the decisions.
+
+The figures below were measured by ``make coverage TEST_DIRS=...`` over the
+six unit testbenches that finished (68 runs), on a machine whose load kept
+the other directories from building in time. They are partial, so the
+target reports them and fails. ``mshr`` and ``snoop`` have no figures yet,
+and the top-level directories have not been merged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - line points hit
+     - branch points hit
+   * - core
+     - 167 of 167 (100%)
+     - 219 of 222 (98.6%)
+   * - data
+     - 33 of 33 (100%)
+     - 32 of 32 (100%)
+   * - evict
+     - 42 of 42 (100%)
+     - 51 of 54 (94.4%)
+   * - regs
+     - 30 of 30 (100%)
+     - 30 of 30 (100%)
+   * - ring
+     - 36 of 36 (100%)
+     - 54 of 54 (100%)
+   * - tag
+     - 75 of 75 (100%)
+     - 58 of 58 (100%)
+   * - total of these runs
+     - 385 of 385 (100%)
+     - 452 of 458 (98.7%)
+
+The six branches never taken are three checks in ``tst_evict`` that raise
+``ERR_UNEXPECTED_MESSAGE`` when a probe done, a capture done or a claim
+arrives for an entry that does not wait for it, the refilled-entry
+branches of ``tst_core_wb`` and the arm of ``tst_core_hit_pipe``'s stage 3
+that finds neither a hit nor a victim way. Whether the top-level tests reach the last three will show once
+their data is merged. The evict checks guard the contract between units of
+one agent and cannot be reached from its ports. They are not excluded yet.
+
+No cover point has been merged yet, because the covergroups are in the
+top-level testbench only.
+
+Cost of the instrumentation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+COST
+
 Not covered yet
 ---------------
 
-Cover points are counted per test and are not merged across runs. Line and
-branch coverage is not measured yet. The ``ERR_MERGE_OVERFLOW`` case of a
-snoop answer gathering more than 16 tokens from the tags, a victim entry and
-returns is reached by the snoop engine's bench only. The eviction unit's offer
-paths are reached by the two directed evict tests and rarely by random seeds.
+The merged figures over every Verilator directory, and with them the cover
+points, have not been measured yet (see `Figures`_). The
+``ERR_MERGE_OVERFLOW`` case of a snoop answer gathering more than 16 tokens
+from the tags, a victim entry and returns is reached by the snoop engine's
+bench only. The eviction unit's offer paths are reached by the two directed
+evict tests and rarely by random seeds.

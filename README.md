@@ -84,10 +84,12 @@ Verilator, so the full-size option directories run in the second simulator
 and the same options run in both simulators with 16 sets. Other targets:
 `make lint` (Verilator `-Wall` and slang on all eight builds), `make elab`
 (the synthesis tool's checks for latches, loops and drivers, on all eight),
+`make coverage` (line, branch and cover point coverage of the Verilator runs,
+merged and checked against 90% per unit, see `doc/test_plan.rst`),
 `make mutants` (planted test bugs,
 `dv/mutants/mutants.tsv`), `make model` (the Murphi models, outside CI),
 `make synth` (full-size synthesis and timing at the slow corner). `.ci/run`
-runs lint, elab, test and mutants. The tools behind each target are listed in
+runs lint, elab, test, coverage and mutants. The tools behind each target are listed in
 `tools/README.rst`.
 
 ## Measured results
@@ -110,6 +112,7 @@ requirements'.
 | snoop answer at full load, one agent leaving reset late | 17 cycles, the specification's bound 6 + 2N-1 for N = 6 | 5 to 10 cycles | `four_agents/proto_slot_mark`, `proto_slot_mark_stop0` |
 | 14 agents store to one line, last store done | 400 cycles | 282 cycles, zero retries | `full_ring/all_writers`, `full_ring_small/all_writers` |
 | protocol models, every property | pass | pass, 171,160 and 324,402 states | `make model` |
+| line and branch coverage of the RTL | 90% per unit and in total | partial: six unit testbenches give 100% of line points and 98.7% of branch points, every one of the six units above 94%; mshr, snoop and the top-level runs not yet merged | `make coverage TEST_DIRS=...` |
 | full-size synthesis at the slow corner, 333 MHz | slack >= 0 | worst slack -621 ps, total negative slack -6,199 ns, 376,597 cells, 62,402 registers (missed) | `make synth` |
 
 ## Known issues
@@ -149,7 +152,9 @@ and reports them without failing.
   stated bound.
 - A return that finds no return-buffer room adds a revolution to the
   injection bound (a limit of the protocol).
-- Line and branch coverage and formal proofs are not built yet. `.ci/run`
+- Formal proofs are not built yet. The coverage figures are partial (see
+  `doc/test_plan.rst`, section Coverage), so the cover points and the
+  merged figures over every directory are still unmeasured. `.ci/run`
   on a clean clone (lint, elab, 740 tests and checks over the eight builds,
   30 mutants) passed in 18 to 24 minutes on 8 cores in the last two runs, so
   CI is well past the ten-minute aim of the per-landing checks.
