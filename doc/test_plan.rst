@@ -986,7 +986,8 @@ because the figures are partial.
 
 The second simulator counts no coverage. The directories that run only there
 (``full_ring`` and the three ``full_size_*`` directories) therefore add
-nothing to the figures. Their options are covered by the 16-set builds.
+nothing to the figures. Their options are built with 16 sets in the
+``four_agents`` directories, which do count.
 
 Exclusions
 ~~~~~~~~~~
@@ -1013,8 +1014,7 @@ Figures
 ~~~~~~~
 
 Note that Verilator gives continuous assignments no point, so the figures
-cover the procedural blocks (``always_comb``, ``always_ff`` and functions),
-which hold nearly all of the decisions.
+cover the procedural blocks (``always_comb``, ``always_ff`` and functions).
 
 The figures below were measured by ``make coverage TEST_DIRS=...`` over the
 six unit testbenches that finished (68 runs), on a machine whose load kept
@@ -1054,9 +1054,10 @@ The six branches never taken are three checks in ``tst_evict`` that raise
 ``ERR_UNEXPECTED_MESSAGE`` when a probe done, a capture done or a claim
 arrives for an entry that does not wait for it, the refilled-entry
 branches of ``tst_core_wb`` and the arm of ``tst_core_hit_pipe``'s stage 3
-that finds neither a hit nor a victim way. Whether the top-level tests reach the last three will show once
-their data is merged. The evict checks guard the contract between units of
-one agent and cannot be reached from its ports. They are not excluded yet.
+that finds neither a hit nor a victim way. Whether the top-level tests reach
+the last three will show once their data is merged. The evict checks guard
+the contract between units of one agent and cannot be reached from its
+ports. They are not excluded yet.
 
 No cover point has been merged yet, because the covergroups are in the
 top-level testbench only.
@@ -1064,7 +1065,36 @@ top-level testbench only.
 Cost of the instrumentation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-COST
+Coverage is always on in the Verilator build, with assertions (``--assert``)
+as before. The C++ is built at ``-O1`` instead of Verilator's ``-Os``, and
+``dv/coverage/coverage.vlt`` turns line coverage off for every file under
+``dv/``, so only the RTL carries line and branch points while the
+covergroups still count. The CPU seconds below count the build with every
+compiler process it waited for (``make test`` prints them for each build and
+run). They were taken on a heavily shared machine, so the wall times mean
+little.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - Verilator's ``-Os``, no coverage
+     - ``-O1`` with coverage, testbench instrumented too
+   * - ``dv/unit/evict``
+     - 68 CPU s
+     - 51 CPU s
+   * - ``dv/unit/mshr_file``
+     - over 19 CPU minutes in the testbench's class file alone, unfinished
+     - over 13 CPU minutes in the same file, unfinished
+
+The second column was measured before ``coverage.vlt`` took the testbench
+out of the instrumentation. The mshr testbench's classes
+(``tst_mshr_file_env``, which runs as coroutines) take nearly all of its
+build. The other unit benches built in 59
+to 262 CPU s with coverage. The top-level builds and the ``-O1`` build
+without coverage were not measured to the end, and the unit tests run for
+well under a second, so the run-time cost of the instrumentation is not
+known yet.
 
 Not covered yet
 ---------------
