@@ -59,8 +59,7 @@ SLANG_LINT := slang --quiet -Werror
 # and covergroup counts to {coverage}, and make coverage merges them. The
 # testbench is left uninstrumented (dv/coverage/coverage.vlt) because its
 # classes dominate the C++ build.
-# The C++ is built at -O1 rather than Verilator's -Os, whose build of the
-# testbench's coroutines takes most of a build's time.
+# The C++ is built at -O1 rather than Verilator's -Os to shorten the build
 VERILATOR_COVERAGE := dv/coverage/coverage.vlt --coverage-line --coverage-user
 VERILATOR_CXX_OPT := -MAKEFLAGS 'OPT_FAST=-O1 OPT_GLOBAL=-O1'
 VERILATOR_COMPILE := verilator --binary --assert --timing -Wno-fatal -O2 --x-assign unique --x-initial unique \

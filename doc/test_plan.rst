@@ -1084,13 +1084,16 @@ little.
      - 68 CPU s
      - 51 CPU s
    * - ``dv/unit/mshr_file``
-     - over 19 CPU minutes in the testbench's class file alone, unfinished
-     - over 13 CPU minutes in the same file, unfinished
+     - over 20 CPU minutes in the testbench's class file alone, unfinished
+     - over 20 CPU minutes in the same file, unfinished
 
 The second column was measured before ``coverage.vlt`` took the testbench
 out of the instrumentation. The mshr testbench's classes
 (``tst_mshr_file_env``, which runs as coroutines) take nearly all of its
-build. The other unit benches built in 59
+build, and ``-O1`` did not shorten that file while the testbench was
+instrumented. Both builds were stopped unfinished, so whether ``-O1`` and the
+uninstrumented testbench bring the mshr and ring builds down is not measured
+yet. The other unit benches built in 59
 to 262 CPU s with coverage. The top-level builds and the ``-O1`` build
 without coverage were not measured to the end, and the unit tests run for
 well under a second, so the run-time cost of the instrumentation is not
