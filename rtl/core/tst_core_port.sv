@@ -121,9 +121,10 @@ module tst_core_port #(
   core_rsp_t hit_rsp;
   line_addr_t hit_addr;
 
-  line_addr_t check_addr;
-  logic rsp_conflict;
-  logic wb_conflict;
+  line_addr_t [ProbeEntries-1:0] check_addr;
+  logic [ProbeEntries-1:0] rsp_conflict;
+  logic [ProbeEntries-1:0] wb_conflict;
+  logic [ProbeEntries-1:0] probe_conflict;
   line_addr_t merge_addr;
   logic merge_match;
   logic claim;
@@ -212,7 +213,8 @@ module tst_core_port #(
   tst_core_rsp #(
     .CFG        (CFG),
     .core_rsp_t (core_rsp_t),
-    .HIT_ENTRIES(HitEntries)
+    .HIT_ENTRIES(HitEntries),
+    .CHECKS     (ProbeEntries)
   ) u_rsp (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
@@ -286,38 +288,46 @@ module tst_core_port #(
     .probe_rsp_t  (probe_rsp_t),
     .PROBE_ENTRIES(ProbeEntries)
   ) u_probe (
-    .clk_i(clk_i),
-    .rst_ni(rst_ni),
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
     .probe_req_valid_i(probe_req_valid_i),
-    .probe_req_i(probe_req_i),
-    .victim_view_i(victim_view_i),
+    .probe_req_i      (probe_req_i),
+    .victim_view_i    (victim_view_i),
     .probe_req_ready_o(probe_req_ready_o),
-    .probe_done_o(probe_done_o),
-    .probe_valid_o(probe_valid_o),
-    .probe_ready_i(probe_ready_i),
-    .probe_o(probe_o),
+    .probe_done_o     (probe_done_o),
+    .probe_valid_o    (probe_valid_o),
+    .probe_ready_i    (probe_ready_i),
+    .probe_o          (probe_o),
     .probe_rsp_valid_i(probe_rsp_valid_i),
     .probe_rsp_ready_o(probe_rsp_ready_o),
-    .probe_rsp_i(probe_rsp_i),
-    .check_addr_o(check_addr),
-    .conflict_i       (rsp_conflict || wb_conflict ||
-                       (stage3_line.valid && stage3_line.addr == check_addr)),
-    .merge_addr_o(merge_addr),
-    .merge_match_i(merge_match),
-    .claim_o(claim),
-    .beat_valid_o(probe_beat_valid),
-    .beat_o(probe_beat),
-    .beat_ready_i(probe_beat_ready),
-    .upd_valid_o(probe_upd_valid),
-    .upd_o(probe_upd),
-    .upd_stale_o(probe_upd_stale),
-    .upd_ready_i(probe_upd_ready),
-    .fill_i(tag_fill_i),
-    .lines_o(probe_lines),
-    .issued_o(probe_issued),
-    .asked_o(probe_asked),
-    .error_o(probe_error)
+    .probe_rsp_i      (probe_rsp_i),
+    .check_addr_o     (check_addr),
+    .conflict_i       (probe_conflict),
+    .merge_addr_o     (merge_addr),
+    .merge_match_i    (merge_match),
+    .claim_o          (claim),
+    .beat_valid_o     (probe_beat_valid),
+    .beat_o           (probe_beat),
+    .beat_ready_i     (probe_beat_ready),
+    .upd_valid_o      (probe_upd_valid),
+    .upd_o            (probe_upd),
+    .upd_stale_o      (probe_upd_stale),
+    .upd_ready_i      (probe_upd_ready),
+    .fill_i           (tag_fill_i),
+    .lines_o          (probe_lines),
+    .issued_o         (probe_issued),
+    .asked_o          (probe_asked),
+    .error_o          (probe_error)
   );
+
+  // A probe waits while a response or writeback of its line is on its way, or
+  // while a hit of its line is in stage 3
+  always_comb begin
+    for (int i = 0; i < ProbeEntries; i++) begin
+      probe_conflict[i] = rsp_conflict[i] || wb_conflict[i] ||
+          (stage3_line.valid && stage3_line.addr == check_addr[i]);
+    end
+  end
 
   // A core access waits for every probe of its line, queued or still asked for
   always_comb begin

@@ -1,9 +1,10 @@
 // Probe service for the snoop engines, the MSHR file and the evict unit.
-// Requests are taken round robin into one queue and go out to the L1 in
-// queue order, each only once no response for its line is on its way to the
-// L1 and no writeback of the line is still short of the array. Answers come
-// back in the same order; dirty beats are written at the probe's way, the L1
-// bits are cleared or downgraded, and then the prober gets its done pulse. A
+// Probes are taken round robin into a few entries and sent to the L1 one at a
+// time, the oldest first among those whose line has no response or writeback
+// still on its way, so a probe held up by its line lets probes of other lines
+// pass. Probes of one line keep their order. The L1 answers in issue order;
+// dirty beats are written at the probe's way, the L1 bits are cleared or
+// downgraded, and then the prober gets a done pulse with the probe's tag. A
 // snoop engine gets its pulse in the cycle after the answer instead, because
 // the data array lays a beat that still waits for its write over its reads.
 module tst_core_probe #(
@@ -32,11 +33,11 @@ module tst_core_probe #(
   output logic       probe_rsp_ready_o,
   input  probe_rsp_t probe_rsp_i,
 
-  output tst_pkg::line_addr_t check_addr_o,
-  input  logic                conflict_i,
-  output tst_pkg::line_addr_t merge_addr_o,
-  input  logic                merge_match_i,
-  output logic                claim_o,
+  output tst_pkg::line_addr_t [PROBE_ENTRIES-1:0] check_addr_o,
+  input  logic                [PROBE_ENTRIES-1:0] conflict_i,
+  output tst_pkg::line_addr_t                     merge_addr_o,
+  input  logic                                    merge_match_i,
+  output logic                                    claim_o,
 
   output logic                      beat_valid_o,
   output tst_pkg::data_beat_write_t beat_o,
@@ -57,16 +58,18 @@ module tst_core_probe #(
 
   import tst_pkg::*;
 
-  localparam int unsigned PtrBits = $clog2(PROBE_ENTRIES);
+  localparam int unsigned IdxBits = $clog2(PROBE_ENTRIES);
   localparam int unsigned SetBits = cfg_set_bits(CFG);
   localparam int unsigned ProberBits = $clog2(Probers);
 
-  typedef logic [PtrBits:0] probe_ptr_t;
-  typedef logic [PtrBits-1:0] probe_idx_t;
+  typedef logic [IdxBits:0] order_ptr_t;
+  typedef logic [IdxBits-1:0] entry_idx_t;
   typedef logic [ProberBits-1:0] prober_idx_t;
+  typedef logic [PROBE_ENTRIES-1:0] entry_mask_t;
 
   typedef struct packed {
     prober_idx_t prober;
+    probe_tag_t  tag;
     line_addr_t  addr;
     way_idx_t    way;
     probe_kind_e kind;
@@ -77,46 +80,57 @@ module tst_core_probe #(
     logic        stale;
   } probe_entry_t;
 
+  // Entries and their state. An entry waits until it is sent, is asked until
+  // its answer is in, and stays until its L1 bits are written.
   logic ready_en_q;
   probe_entry_t [PROBE_ENTRIES-1:0] entry_q;
-  probe_ptr_t head_q;
-  probe_ptr_t answer_q;
-  probe_ptr_t issue_q;
-  probe_ptr_t tail_q;
+  entry_mask_t valid_q;
+  entry_mask_t waiting_q;
+  entry_mask_t asked_q;
+  entry_mask_t [PROBE_ENTRIES-1:0] older_q;
+  entry_mask_t [PROBE_ENTRIES-1:0] same_q;
+
+  // Sent entries in the order the L1 answers them
+  entry_idx_t [PROBE_ENTRIES-1:0] order_q;
+  order_ptr_t head_q;
+  order_ptr_t answer_q;
+  order_ptr_t issue_q;
+
   prober_idx_t turn_q;
   logic shown_q;
+  entry_idx_t shown_idx_q;
   logic second_beat_q;
   logic beat_valid_q;
   logic beat_last_q;
-  probe_idx_t beat_entry_q;
+  entry_idx_t beat_entry_q;
   data_beat_write_t beat_q;
   probe_done_t [Probers-1:0] done_q;
 
-  probe_ptr_t count;
   logic grant_found;
   prober_idx_t grant_idx;
+  logic free_found;
+  entry_idx_t free_idx;
   logic take;
-  logic issue_pending;
+  entry_mask_t take_same;
+  entry_mask_t eligible;
+  entry_mask_t pick;
+  entry_idx_t pick_idx;
+  logic sent;
   logic answer_pending;
   logic rsp_take;
+  entry_idx_t head_idx;
+  entry_idx_t answer_idx;
   probe_entry_t head;
-  line_addr_t issue_addr;
-  probe_kind_e issue_kind;
-  line_addr_t answer_addr;
-  way_idx_t answer_way;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the fields the answer needs are read
+  probe_entry_t answer;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic finish;
   logic merged;
   logic answer_final;
   logic answer_had_copy;
   logic answer_dirty;
   logic early_done;
-
-  function automatic logic in_window(probe_ptr_t first, probe_ptr_t last, probe_idx_t idx);
-    probe_ptr_t offset;
-    offset = {1'b0, idx} - first;
-    offset[PtrBits] = 1'b0;
-    return 32'(offset) < 32'(probe_ptr_t'(last - first));
-  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -126,9 +140,7 @@ module tst_core_probe #(
     end
   end
 
-  // Round-robin intake
-  assign count = tail_q - head_q;
-
+  // Round-robin intake into the lowest free entry
   always_comb begin
     grant_found = 1'b0;
     grant_idx   = '0;
@@ -142,28 +154,59 @@ module tst_core_probe #(
     end
   end
 
-  assign take = ready_en_q && grant_found && (32'(count) < PROBE_ENTRIES);
+  always_comb begin
+    free_found = 1'b0;
+    free_idx   = '0;
+    for (int i = PROBE_ENTRIES - 1; i >= 0; i--) begin
+      if (!valid_q[i]) begin
+        free_found = 1'b1;
+        free_idx   = entry_idx_t'(i);
+      end
+    end
+  end
+
+  assign take = ready_en_q && grant_found && free_found;
 
   always_comb begin
     probe_req_ready_o = '0;
     probe_req_ready_o[grant_idx] = take;
   end
 
-  // Issue in queue order, one probe on the channel at a time
-  assign head = entry_q[head_q[PtrBits-1:0]];
-  assign issue_addr = entry_q[issue_q[PtrBits-1:0]].addr;
-  assign issue_kind = entry_q[issue_q[PtrBits-1:0]].kind;
-  assign answer_addr = entry_q[answer_q[PtrBits-1:0]].addr;
-  assign answer_way = entry_q[answer_q[PtrBits-1:0]].way;
-  assign issue_pending = (issue_q != tail_q);
-  assign answer_pending = (answer_q != issue_q);
-  assign check_addr_o = issue_addr;
+  // Issue: the oldest waiting entry whose line is free and has no older
+  // waiting probe. The choice is registered and then held until the L1 takes it.
+  assign sent = shown_q && probe_ready_i;
+
+  always_comb begin
+    for (int i = 0; i < PROBE_ENTRIES; i++) begin
+      check_addr_o[i] = entry_q[i].addr;
+      eligible[i] = waiting_q[i] && !conflict_i[i] && (same_q[i] == '0);
+    end
+    for (int i = 0; i < PROBE_ENTRIES; i++) begin
+      pick[i] = eligible[i] && ((older_q[i] & eligible) == '0);
+    end
+    pick_idx = '0;
+    for (int i = 0; i < PROBE_ENTRIES; i++) begin
+      if (pick[i]) begin
+        pick_idx = pick_idx | entry_idx_t'(i);
+      end
+    end
+    for (int i = 0; i < PROBE_ENTRIES; i++) begin
+      take_same[i] = waiting_q[i] && !(sent && shown_idx_q == entry_idx_t'(i)) &&
+          (entry_q[i].addr == probe_req_i[grant_idx].addr);
+    end
+  end
 
   assign probe_valid_o = shown_q;
-  assign probe_o.addr = issue_addr;
-  assign probe_o.kind = issue_kind;
+  assign probe_o.addr = entry_q[shown_idx_q].addr;
+  assign probe_o.kind = entry_q[shown_idx_q].kind;
 
   // Answers: dirty ones bring two beats, which go to the array one by one
+  assign head_idx = order_q[head_q[IdxBits-1:0]];
+  assign answer_idx = order_q[answer_q[IdxBits-1:0]];
+  assign head = entry_q[head_idx];
+  assign answer = entry_q[answer_idx];
+  assign answer_pending = (answer_q != issue_q);
+
   assign probe_rsp_ready_o = ready_en_q && !beat_valid_q;
   assign rsp_take = probe_rsp_valid_i && probe_rsp_ready_o;
   assign beat_valid_o = beat_valid_q;
@@ -213,24 +256,23 @@ module tst_core_probe #(
   // A writeback of the line that is in the array but not yet in the tags makes
   // the answer dirty, and an invalidation claims it. Both happen when the answer
   // is in, because a snoop engine is told then.
-  assign merge_addr_o = answer_addr;
+  assign merge_addr_o = answer.addr;
   assign answer_final = rsp_take && (second_beat_q ||
       (answer_pending && (!probe_rsp_i.dirty || probe_rsp_i.last)));
-  assign answer_had_copy = (second_beat_q ? entry_q[answer_q[PtrBits-1:0]].had_copy :
-      probe_rsp_i.had_copy) || merge_match_i;
+  assign answer_had_copy = (second_beat_q ? answer.had_copy : probe_rsp_i.had_copy) ||
+      merge_match_i;
   assign answer_dirty = second_beat_q || probe_rsp_i.dirty || merge_match_i;
-  assign early_done = snoop_prober(entry_q[answer_q[PtrBits-1:0]].prober);
-  assign claim_o = answer_final && merge_match_i &&
-      (entry_q[answer_q[PtrBits-1:0]].kind == PROBE_INVALIDATE);
+  assign early_done = snoop_prober(answer.prober);
+  assign claim_o = answer_final && merge_match_i && (answer.kind == PROBE_INVALIDATE);
 
-  // Completion of the oldest entry: L1 bits, then the done pulse
+  // Completion in answer order: L1 bits, then the done pulse
   assign merged = head.merged;
   // An MSHR's probe writes no tag: the MSHR takes the answer into the tag
   // write of its fill, and its way may still hold the victim
-  assign upd_valid_o = (count != 0) && head.answered &&
+  assign upd_valid_o = (head_q != issue_q) && head.answered &&
       (upd_shown_q || (!head.stale && (head.prober != prober_idx_t'(PROBER_MSHR))));
   assign upd_stale_o = head.stale;
-  assign finish = (count != 0) && head.answered && (upd_valid_o ? upd_ready_i : 1'b1);
+  assign finish = (head_q != issue_q) && head.answered && (upd_valid_o ? upd_ready_i : 1'b1);
 
   always_comb begin
     upd_o = '0;
@@ -245,12 +287,18 @@ module tst_core_probe #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_q <= '0;
+      valid_q <= '0;
+      waiting_q <= '0;
+      asked_q <= '0;
+      older_q <= '0;
+      same_q <= '0;
+      order_q <= '0;
       head_q <= '0;
       answer_q <= '0;
       issue_q <= '0;
-      tail_q <= '0;
       turn_q <= '0;
       shown_q <= 1'b0;
+      shown_idx_q <= '0;
       second_beat_q <= 1'b0;
       beat_valid_q <= 1'b0;
       beat_last_q <= 1'b0;
@@ -279,9 +327,11 @@ module tst_core_probe #(
         end
       end
 
+      // Intake
       if (take) begin
-        entry_q[tail_q[PtrBits-1:0]] <= '{
+        entry_q[free_idx] <= '{
             prober: grant_idx,
+            tag: probe_req_i[grant_idx].tag,
             addr: probe_req_i[grant_idx].addr,
             way: probe_req_i[grant_idx].way,
             kind: probe_req_i[grant_idx].kind,
@@ -291,17 +341,29 @@ module tst_core_probe #(
             merged: 1'b0,
             stale: offer_stale_q[grant_idx] || offer_refilled[grant_idx] || offer_moved[grant_idx]
         };
-        tail_q <= tail_q + 1'b1;
+        valid_q[free_idx] <= 1'b1;
+        waiting_q[free_idx] <= 1'b1;
+        older_q[free_idx] <= waiting_q & ~(sent ? entry_mask_t'(1) << shown_idx_q : '0);
+        same_q[free_idx] <= take_same;
         turn_q <= grant_idx + 1'b1;
       end
 
+      // Issue
       if (shown_q) begin
         if (probe_ready_i) begin
           shown_q <= 1'b0;
+          waiting_q[shown_idx_q] <= 1'b0;
+          asked_q[shown_idx_q] <= 1'b1;
+          order_q[issue_q[IdxBits-1:0]] <= shown_idx_q;
           issue_q <= issue_q + 1'b1;
+          for (int i = 0; i < PROBE_ENTRIES; i++) begin
+            older_q[i][shown_idx_q] <= 1'b0;
+            same_q[i][shown_idx_q]  <= 1'b0;
+          end
         end
-      end else if (issue_pending && !conflict_i) begin
+      end else if (|pick) begin
         shown_q <= 1'b1;
+        shown_idx_q <= pick_idx;
       end
 
       // An answer counts once its last beat is in the array
@@ -316,54 +378,60 @@ module tst_core_probe #(
         if (!second_beat_q && !answer_pending) begin
           error_o <= '{valid: 1'b1, kind: ERR_L1_PROTOCOL, addr: '0};
         end else if (!second_beat_q) begin
-          entry_q[answer_q[PtrBits-1:0]].had_copy <= probe_rsp_i.had_copy;
-          entry_q[answer_q[PtrBits-1:0]].dirty <= probe_rsp_i.dirty;
+          entry_q[answer_idx].had_copy <= probe_rsp_i.had_copy;
+          entry_q[answer_idx].dirty <= probe_rsp_i.dirty;
           if (probe_rsp_i.dirty) begin
             beat_valid_q <= 1'b1;
             beat_last_q <= probe_rsp_i.last;
-            beat_entry_q <= answer_q[PtrBits-1:0];
-            beat_q <= '{addr: answer_addr, way: answer_way, beat: 1'b0, data: probe_rsp_i.data};
+            beat_entry_q <= answer_idx;
+            beat_q <= '{addr: answer.addr, way: answer.way, beat: 1'b0, data: probe_rsp_i.data};
           end else begin
-            entry_q[answer_q[PtrBits-1:0]].answered <= 1'b1;
+            entry_q[answer_idx].answered <= 1'b1;
           end
           if (!probe_rsp_i.dirty || probe_rsp_i.last) begin
             answer_q <= answer_q + 1'b1;
+            asked_q[answer_idx] <= 1'b0;
           end else begin
             second_beat_q <= 1'b1;
           end
           if (probe_rsp_i.dirty == probe_rsp_i.last) begin
-            error_o <= '{valid: 1'b1, kind: ERR_L1_PROTOCOL, addr: answer_addr};
+            error_o <= '{valid: 1'b1, kind: ERR_L1_PROTOCOL, addr: answer.addr};
           end
         end else begin
           beat_valid_q <= 1'b1;
           beat_last_q <= 1'b1;
-          beat_entry_q <= answer_q[PtrBits-1:0];
-          beat_q <= '{addr: answer_addr, way: answer_way, beat: 1'b1, data: probe_rsp_i.data};
+          beat_entry_q <= answer_idx;
+          beat_q <= '{addr: answer.addr, way: answer.way, beat: 1'b1, data: probe_rsp_i.data};
           answer_q <= answer_q + 1'b1;
+          asked_q[answer_idx] <= 1'b0;
           second_beat_q <= 1'b0;
           if (!probe_rsp_i.last) begin
-            error_o <= '{valid: 1'b1, kind: ERR_L1_PROTOCOL, addr: answer_addr};
+            error_o <= '{valid: 1'b1, kind: ERR_L1_PROTOCOL, addr: answer.addr};
           end
         end
       end
 
       if (answer_final) begin
-        entry_q[answer_q[PtrBits-1:0]].merged <= merge_match_i;
+        entry_q[answer_idx].merged <= merge_match_i;
       end
       if (answer_final && early_done) begin
-        done_q[entry_q[answer_q[PtrBits-1:0]].prober] <= '{
+        done_q[answer.prober] <= '{
             valid: 1'b1,
+            tag: answer.tag,
             had_copy: answer_had_copy,
             dirty: answer_dirty
         };
       end
 
+      // Completion frees the entry
       if (finish) begin
         head_q <= head_q + 1'b1;
+        valid_q[head_idx] <= 1'b0;
       end
       if (finish && !snoop_prober(head.prober)) begin
         done_q[head.prober] <= '{
             valid: 1'b1,
+            tag: head.tag,
             had_copy: head.had_copy || merged,
             dirty: head.dirty || merged
         };
@@ -373,28 +441,111 @@ module tst_core_probe #(
 
   assign probe_done_o = done_q;
 
-  // Lines held by the queue, those already sent to the L1, and those still
+  // Lines held by the entries, those already sent to the L1, and those still
   // waiting for the L1's answer
   always_comb begin
     for (int i = 0; i < PROBE_ENTRIES; i++) begin
-      lines_o[i].valid  = in_window(head_q, tail_q, probe_idx_t'(i));
+      lines_o[i].valid  = valid_q[i];
       lines_o[i].addr   = entry_q[i].addr;
-      issued_o[i].valid = in_window(head_q, issue_q, probe_idx_t'(i));
+      issued_o[i].valid = valid_q[i] && !waiting_q[i];
       issued_o[i].addr  = entry_q[i].addr;
-      asked_o[i].valid  = in_window(answer_q, issue_q, probe_idx_t'(i));
+      asked_o[i].valid  = asked_q[i];
       asked_o[i].addr   = entry_q[i].addr;
     end
   end
 
 `ifndef SYNTHESIS
+  // Probes each prober is owed a done pulse for, by tag, and the done pulses
+  // each entry has given
+  logic [Probers-1:0][2**ProbeTagBits-1:0] owed_q;
+  entry_mask_t told_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+      told_q <= '0;
+    end else begin
+      for (int p = 0; p < Probers; p++) begin
+        if (probe_done_o[p].valid) begin
+          owed_q[p][probe_done_o[p].tag] <= 1'b0;
+        end
+      end
+      if (take) begin
+        owed_q[grant_idx][probe_req_i[grant_idx].tag] <= 1'b1;
+        told_q[free_idx] <= 1'b0;
+      end
+      if (answer_final && early_done) begin
+        told_q[answer_idx] <= 1'b1;
+      end
+    end
+  end
+
   a_one_grant :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(probe_req_ready_o))
   else $error("two probers granted at once");
   a_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      32'(probe_ptr_t'(answer_q - head_q)) <= 32'(probe_ptr_t'(issue_q - head_q)) &&
-      32'(probe_ptr_t'(issue_q - head_q)) <= 32'(count) && 32'(count) <= PROBE_ENTRIES)
-  else $error("probe queue pointers out of order");
+      32'(order_ptr_t'(answer_q - head_q)) <= 32'(order_ptr_t'(issue_q - head_q)) &&
+      32'(order_ptr_t'(issue_q - head_q)) <= PROBE_ENTRIES)
+  else $error("probe order pointers out of order");
+  a_tag_not_reused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      take |-> !owed_q[grant_idx][probe_req_i[grant_idx].tag] ||
+               (probe_done_o[grant_idx].valid &&
+                probe_done_o[grant_idx].tag == probe_req_i[grant_idx].tag))
+  else
+    $error(
+        "prober %0d reused tag %0d while its probe is outstanding",
+        grant_idx,
+        probe_req_i[grant_idx].tag
+    );
+  for (genvar p = 0; p < Probers; p++) begin : g_done_owed
+    a_done_owed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        probe_done_o[p].valid |-> owed_q[p][probe_done_o[p].tag])
+    else
+      $error(
+          "done pulse for prober %0d tag %0d that has no probe outstanding", p, probe_done_o[p].tag
+      );
+  end
+  a_done_once_early :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      answer_final && early_done |-> !told_q[answer_idx])
+  else $error("second done pulse for one probe");
+  a_done_once_at_finish :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      finish |-> told_q[head_idx] == snoop_prober(
+      head.prober
+  ))
+  else $error("probe of prober %0d leaves without exactly one done pulse", head.prober);
+  function automatic logic older_of_line(entry_idx_t idx);
+    logic found;
+    found = 1'b0;
+    for (int j = 0; j < PROBE_ENTRIES; j++) begin
+      found |= waiting_q[j] && older_q[idx][j] && (entry_q[j].addr == entry_q[idx].addr);
+    end
+    return found;
+  endfunction
+
+  a_sent_in_line_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sent |-> waiting_q[shown_idx_q] && !older_of_line(
+      shown_idx_q
+  ))
+  else $error("probe sent ahead of an older probe of its line");
+  for (genvar i = 0; i < PROBE_ENTRIES; i++) begin : g_entry_state
+    a_entry_state :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (waiting_q[i] || asked_q[i]) |-> valid_q[i] && !(waiting_q[i] && asked_q[i]))
+    else $error("probe entry %0d in an impossible state", i);
+    for (genvar j = 0; j < PROBE_ENTRIES; j++) begin : g_line_order
+      a_line_order_kept :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          waiting_q[i] && waiting_q[j] && older_q[i][j] &&
+          entry_q[i].addr == entry_q[j].addr |-> same_q[i][j])
+      else $error("probe entry %0d may pass older entry %0d of its line", i, j);
+    end
+  end
   a_probe_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (probe_valid_o && !probe_ready_i) |=> (probe_valid_o && $stable(

@@ -11,7 +11,8 @@ module tst_core_rsp #(
   /* verilator lint_on UNUSEDPARAM */
   parameter type               core_rsp_t   = tst_pkg::core_rsp_t,
   parameter int unsigned       HIT_ENTRIES  = 6,
-  parameter int unsigned       STARVE_LIMIT = 4
+  parameter int unsigned       STARVE_LIMIT = 4,
+  parameter int unsigned       CHECKS       = 1
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -32,12 +33,12 @@ module tst_core_rsp #(
 
   output logic [$clog2(HIT_ENTRIES+1)-1:0] hit_inflight_o,
 
-  input  tst_pkg::line_addr_t check_addr_i,
-  output logic                conflict_o,
-  input  tst_pkg::line_addr_t offer_addr_i,
-  output logic                offer_pending_o,
-  input  logic                hold_valid_i,
-  input  tst_pkg::line_addr_t hold_addr_i
+  input  tst_pkg::line_addr_t [CHECKS-1:0] check_addr_i,
+  output logic                [CHECKS-1:0] conflict_o,
+  input  tst_pkg::line_addr_t              offer_addr_i,
+  output logic                             offer_pending_o,
+  input  logic                             hold_valid_i,
+  input  tst_pkg::line_addr_t              hold_addr_i
 );
 
   import tst_pkg::*;
@@ -269,7 +270,9 @@ module tst_core_rsp #(
   endfunction
 
   always_comb begin
-    conflict_o = line_on_way(check_addr_i);
+    for (int i = 0; i < CHECKS; i++) begin
+      conflict_o[i] = line_on_way(check_addr_i[i]);
+    end
     offer_pending_o = line_on_way(offer_addr_i);
   end
 

@@ -44,12 +44,12 @@ module tst_core_wb #(
   input  logic                 upd_ready_i,
   input  tst_pkg::tag_fill_t   fill_i,
 
-  output tst_pkg::busy_line_t [WB_ENTRIES-1:0] lines_o,
-  input  tst_pkg::line_addr_t                  check_addr_i,
-  output logic                                 conflict_o,
-  input  tst_pkg::line_addr_t                  merge_addr_i,
-  output logic                                 merge_match_o,
-  input  logic                                 claim_i,
+  output tst_pkg::busy_line_t [   WB_ENTRIES-1:0] lines_o,
+  input  tst_pkg::line_addr_t [PROBE_ENTRIES-1:0] check_addr_i,
+  output logic                [PROBE_ENTRIES-1:0] conflict_o,
+  input  tst_pkg::line_addr_t                     merge_addr_i,
+  output logic                                    merge_match_o,
+  input  logic                                    claim_i,
 
   output tst_pkg::error_event_t error_o
 );
@@ -433,11 +433,15 @@ module tst_core_wb #(
   end
 
   always_comb begin
-    conflict_o = accept && (core_wb_i.addr == check_addr_i);
+    for (int c = 0; c < PROBE_ENTRIES; c++) begin
+      conflict_o[c] = accept && (core_wb_i.addr == check_addr_i[c]);
+    end
     merge_match_o = 1'b0;
     for (int i = 0; i < WB_ENTRIES; i++) begin
-      conflict_o |= entry_q[i].valid && !dropped[i] &&
-          !(&entry_q[i].written) && entry_q[i].addr == check_addr_i;
+      for (int c = 0; c < PROBE_ENTRIES; c++) begin
+        conflict_o[c] |= entry_q[i].valid && !dropped[i] &&
+            !(&entry_q[i].written) && entry_q[i].addr == check_addr_i[c];
+      end
       merge_match_o |= entry_q[i].valid && entry_q[i].keep && (&entry_q[i].written) &&
           !entry_q[i].done && entry_q[i].addr == merge_addr_i;
     end

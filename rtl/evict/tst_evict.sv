@@ -59,9 +59,6 @@ module tst_evict #(
   import tst_pkg::*;
 
   localparam int unsigned Entries = CFG.VICTIMS;
-  localparam int unsigned FifoBits = $clog2(Entries);
-
-  typedef logic [FifoBits:0] fifo_ptr_t;
 
   typedef struct packed {
     logic        valid;
@@ -105,9 +102,6 @@ module tst_evict #(
   victim_idx_t collect_held_idx_q;
   logic [MaxRings-1:0] out_held_q;
   victim_idx_t [MaxRings-1:0] out_held_idx_q;
-  victim_idx_t [Entries-1:0] probe_order_q;
-  fifo_ptr_t probe_head_q;
-  fifo_ptr_t probe_tail_q;
 
   logic [Entries-1:0] prepared;
   logic [Entries-1:0] line_busy;
@@ -189,11 +183,10 @@ module tst_evict #(
     tag_upd_o.mask.prio = 1'b1;
   end
 
-  // Back-invalidation; the core port answers one prober in order
+  // Back-invalidation, tagged with the entry
   logic [VictimIdxBits:0] probe_pick;
   logic [Entries-1:0] probe_wanted;
   victim_idx_t probe_idx;
-  logic probe_fifo_full;
   victim_idx_t done_idx;
   logic done_expected;
 
@@ -205,13 +198,14 @@ module tst_evict #(
 
   assign probe_pick = first_entry(probe_wanted);
   assign probe_idx = probe_held_q ? probe_held_idx_q : probe_pick[VictimIdxBits-1:0];
-  assign probe_fifo_full = 32'(fifo_ptr_t'(probe_tail_q - probe_head_q)) >= Entries;
-  assign probe_valid_o = (probe_held_q || probe_pick[VictimIdxBits]) && !probe_fifo_full;
+  assign probe_valid_o = probe_held_q || probe_pick[VictimIdxBits];
   assign probe_o.addr = entry_q[probe_idx].addr;
   assign probe_o.way = entry_q[probe_idx].way;
   assign probe_o.kind = PROBE_INVALIDATE;
-  assign done_idx = probe_order_q[probe_head_q[FifoBits-1:0]];
-  assign done_expected = probe_head_q != probe_tail_q;
+  assign probe_o.tag = probe_tag_t'(probe_idx);
+  assign done_idx = victim_idx_t'(probe_done_i.tag);
+  assign done_expected = entry_q[done_idx].valid && entry_q[done_idx].probe_wait &&
+      (probe_done_i.tag >> VictimIdxBits) == '0;
 
   // Capture once the L1's copy is back in the array
   logic [VictimIdxBits:0] capture_pick;
@@ -382,9 +376,6 @@ module tst_evict #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_q <= '0;
-      probe_order_q <= '0;
-      probe_head_q <= '0;
-      probe_tail_q <= '0;
       error_o <= '0;
     end else begin
       error_o <= error_d;
@@ -420,12 +411,9 @@ module tst_evict #(
       if (probe_valid_o && probe_ready_i) begin
         entry_q[probe_idx].probe_wanted <= 1'b0;
         entry_q[probe_idx].probe_wait <= 1'b1;
-        probe_order_q[probe_tail_q[FifoBits-1:0]] <= probe_idx;
-        probe_tail_q <= probe_tail_q + 1'b1;
       end
 
       if (probe_done_i.valid && done_expected) begin
-        probe_head_q <= probe_head_q + 1'b1;
         entry_q[done_idx].probe_wait <= 1'b0;
         entry_q[done_idx].state.l1_present <= 1'b0;
         entry_q[done_idx].state.l1_unique <= 1'b0;
@@ -622,10 +610,6 @@ module tst_evict #(
     else $error("victim %0d claimed in the cycle its COLLECT was injected", claim_i[r].idx);
   end
 
-  a_probe_order_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      32'(fifo_ptr_t'(probe_tail_q - probe_head_q)) <= Entries)
-  else $error("more probes outstanding than entries");
 `endif
 
 endmodule

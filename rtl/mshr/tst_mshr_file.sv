@@ -506,6 +506,7 @@ module tst_mshr_file #(
     .probe_kind_o     (probe_o.kind),
     .probe_ready_i    (probe_ready_i),
     .probe_done_i     (probe_done_i.valid),
+    .probe_done_idx_i (entry_idx_t'(probe_done_i.tag)),
     .probe_locked_o   (probe_locked),
     .probe_sent_o     (probe_sent),
     .probe_done_o     (probe_done),
@@ -515,6 +516,7 @@ module tst_mshr_file #(
   assign rsp_addr_o   = addr_of[rsp_idx];
   assign probe_o.addr = addr_of[probe_idx];
   assign probe_o.way  = view[probe_idx].way;
+  assign probe_o.tag  = probe_tag_t'(probe_idx);
 
   // ---------------------------------------------------------------------------
   // Fills into the data array

@@ -1,7 +1,7 @@
 // L1 side of the MSHR file. It picks, round robin, the entry that answers the
-// L1 and holds that response until its last beat is taken, picks the entry
-// that probes the L1, and keeps the probes in flight in the order sent,
-// because the core port answers them in that order.
+// L1 and holds that response until its last beat is taken, and picks the entry
+// that probes the L1. A probe is tagged with its entry, and its done pulse
+// comes back with that tag, in any order.
 module tst_mshr_l1 #(
   parameter  tst_pkg::tst_cfg_t CFG        = tst_pkg::TstCfgDefault,
   parameter  type               core_rsp_t = tst_pkg::core_rsp_t,
@@ -30,6 +30,7 @@ module tst_mshr_l1 #(
   output tst_pkg::probe_kind_e               probe_kind_o,
   input  logic                               probe_ready_i,
   input  logic                               probe_done_i,
+  input  logic                 [IdxBits-1:0] probe_done_idx_i,
   output logic                 [Entries-1:0] probe_locked_o,
   output logic                 [Entries-1:0] probe_sent_o,
   output logic                 [Entries-1:0] probe_done_o,
@@ -175,52 +176,53 @@ module tst_mshr_l1 #(
     end
   end
 
-  // Probes in flight in the order sent; an entry has at most one
-  localparam int unsigned ProbeSlotBits = $clog2(Entries);
-  typedef logic [ProbeSlotBits-1:0] probe_slot_t;
-  typedef logic [ProbeSlotBits:0] probe_count_t;
-
-  entry_idx_t   [Entries-1:0] pending_idx_q;
-  probe_kind_e  [Entries-1:0] pending_kind_q;
-  probe_slot_t                pending_head_q;
-  probe_slot_t                pending_tail_q;
-  probe_count_t               pending_count_q;
+  // Kind of each entry's probe in flight; an entry has at most one
+  probe_kind_e [Entries-1:0] pending_kind_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pending_idx_q   <= '0;
-      pending_kind_q  <= '{default: PROBE_INVALIDATE};
-      pending_head_q  <= '0;
-      pending_tail_q  <= '0;
-      pending_count_q <= '0;
-    end else begin
-      if (probe_fire) begin
-        pending_idx_q[pending_tail_q] <= probe_idx;
-        pending_kind_q[pending_tail_q] <= probe_cur_kind;
-        pending_tail_q <= (32'(pending_tail_q) == Entries - 1) ? '0 : pending_tail_q + 1'b1;
-      end
-      if (probe_done_i) begin
-        pending_head_q <= (32'(pending_head_q) == Entries - 1) ? '0 : pending_head_q + 1'b1;
-      end
-      pending_count_q <= pending_count_q + probe_count_t'(probe_fire) -
-          probe_count_t'(probe_done_i);
+      pending_kind_q <= '{default: PROBE_INVALIDATE};
+    end else if (probe_fire) begin
+      pending_kind_q[probe_idx] <= probe_cur_kind;
     end
   end
 
-  assign probe_done_kind_o = pending_kind_q[pending_head_q];
+  assign probe_done_kind_o = pending_kind_q[probe_done_idx_i];
 
   always_comb begin
     probe_done_o = '0;
     if (probe_done_i) begin
-      probe_done_o[pending_idx_q[pending_head_q]] = 1'b1;
+      probe_done_o[probe_done_idx_i] = 1'b1;
     end
   end
 
 `ifndef SYNTHESIS
-  a_probe_fifo :
+  logic [Entries-1:0] pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+    end else begin
+      if (probe_done_i) begin
+        pending_q[probe_done_idx_i] <= 1'b0;
+      end
+      if (probe_fire) begin
+        pending_q[probe_idx] <= 1'b1;
+      end
+    end
+  end
+
+  a_probe_done_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    32'(pending_count_q) <= Entries && (!probe_done_i || pending_count_q != '0))
-  else $error("tst_mshr_l1: probe done with no probe outstanding");
+    probe_done_i |-> pending_q[probe_done_idx_i])
+  else
+    $error(
+        "tst_mshr_l1: probe done for entry %0d, which has no probe outstanding", probe_done_idx_i
+    );
+  a_probe_one_per_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    probe_fire |-> !pending_q[probe_idx] || (probe_done_i && probe_done_idx_i == probe_idx))
+  else $error("tst_mshr_l1: second probe of entry %0d in flight", probe_idx);
 `endif
 
 endmodule

@@ -436,16 +436,24 @@ package tst_pkg;
 
   localparam int unsigned Probers = 4;
 
+  // A prober names each of its probes, and the done pulse returns the name.
+  // The widest name is an MSHR index.
+  localparam int unsigned ProbeTagBits = MshrIdxBits;
+
+  typedef logic [ProbeTagBits-1:0] probe_tag_t;
+
   typedef struct packed {
     line_addr_t  addr;
     way_idx_t    way;
     probe_kind_e kind;
+    probe_tag_t  tag;
   } probe_req_t;
 
   typedef struct packed {
-    logic valid;
-    logic had_copy;
-    logic dirty;
+    logic       valid;
+    probe_tag_t tag;
+    logic       had_copy;
+    logic       dirty;
   } probe_done_t;
 
   // Data array ports

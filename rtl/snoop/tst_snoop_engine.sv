@@ -300,8 +300,11 @@ module tst_snoop_engine #(
 `ifndef SYNTHESIS
   // Lines of the probes decided here and not yet done, oldest first. No miss
   // may take an MSHR for such a line or hand it over as a victim, because the
-  // probe would then reach a copy the L1 was granted after the decision.
+  // probe would then reach a copy the L1 was granted after the decision. A
+  // done pulse names its probe by tag, and probes of one line are done in order.
   line_addr_t probed_q[$];
+  line_addr_t tag_line_q[2**ProbeTagBits];
+  int done_at;
   logic [CFG.MSHRS-1:0] mshr_valid_q;
   logic [CFG.VICTIMS-1:0] victim_valid_q;
   logic [CFG.MSHRS-1:0] mshr_probed;
@@ -313,8 +316,11 @@ module tst_snoop_engine #(
       mshr_valid_q   <= '0;
       victim_valid_q <= '0;
     end else begin
-      if (probe_done_i.valid && probed_q.size() != 0) begin
-        void'(probed_q.pop_front());
+      if (probe_done_i.valid && done_at >= 0) begin
+        probed_q.delete(done_at);
+      end
+      if (probe_valid_o && probe_ready_i) begin
+        tag_line_q[probe_o.tag] <= probe_o.addr;
       end
       if (pipe_push_valid && pipe_push.probe) begin
         probed_q.push_back(pipe_push.desc.addr);
@@ -351,10 +357,19 @@ module tst_snoop_engine #(
     else $error("tst_snoop_engine: victim %0d taken for a line before its probe is done", v);
   end
 
+  logic done_decided;
+
+  always_comb begin
+    done_at = -1;
+    for (int i = probed_q.size() - 1; i >= 0; i--) begin
+      if (probed_q[i] == tag_line_q[probe_done_i.tag]) done_at = i;
+    end
+    done_decided = done_at >= 0;
+  end
+
   a_probe_done_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    probe_done_i.valid |-> probed_q.size() != 0)
-  else $error("tst_snoop_engine: probe done with no probe decided");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) probe_done_i.valid |-> done_decided)
+  else $error("tst_snoop_engine: probe done with no probe decided for its line");
 `endif
 
 endmodule

@@ -34,7 +34,8 @@ module tst_snoop_pool #(
   output tst_pkg::probe_req_t                                       probe_o,
   input  logic                                                      probe_ready_i,
   /* verilator lint_off UNUSEDSIGNAL */
-  // A probe that found no copy still ends the wait, so had_copy is not needed
+  // A probe that found no copy still ends the wait, so had_copy is not needed,
+  // and the tag is a slot index
   input  tst_pkg::probe_done_t                                      probe_done_i,
   /* verilator lint_on UNUSEDSIGNAL */
   // data array
@@ -70,6 +71,9 @@ module tst_snoop_pool #(
   if (Latency < 2) begin : g_bad_latency
     $error("tst_snoop_pool: the early slot needs a data read of at least two cycles");
   end
+  if (SlotBits > ProbeTagBits) begin : g_bad_tag
+    $error("tst_snoop_pool: a slot index does not fit the probe tag");
+  end
 
   typedef struct packed {
     slot_t       slot;
@@ -102,15 +106,11 @@ module tst_snoop_pool #(
   logic             [      Slots-1:0][Slots-1:0] older_q;
   logic             [      Slots-1:0][Slots-1:0] same_q;
 
-  // Probe queue and answers in flight
+  // Probe queue
   probe_entry_t     [      Slots-1:0]            probe_fifo_q;
   logic             [   SlotBits-1:0]            probe_wr_q;
   logic             [   SlotBits-1:0]            probe_rd_q;
   logic             [     SlotBits:0]            probe_cnt_q;
-  slot_t            [      Slots-1:0]            asked_fifo_q;
-  logic             [   SlotBits-1:0]            asked_wr_q;
-  logic             [   SlotBits-1:0]            asked_rd_q;
-  logic             [     SlotBits:0]            asked_cnt_q;
 
   // Data reads in flight and lines waiting for a slot on the ring
   track_t           [    Latency-1:0]            track_q;
@@ -174,8 +174,9 @@ module tst_snoop_pool #(
 
   // A slot may go in the cycle its probe done arrives. Its data read still sees
   // the L1's line, because the array lays a waiting probe beat over it, and the
-  // dirty bit set here is first read a cycle after the read.
-  assign answered = asked_fifo_q[asked_rd_q];
+  // dirty bit set here is first read a cycle after the read. Probes of several
+  // slots can be done in any order, so the done pulse names the slot.
+  assign answered = probe_done_i.tag[SlotBits-1:0];
 
   always_comb begin
     woken = '0;
@@ -402,6 +403,7 @@ module tst_snoop_pool #(
   assign probe_o.addr  = probe_fifo_q[probe_rd_q].addr;
   assign probe_o.way   = probe_fifo_q[probe_rd_q].way;
   assign probe_o.kind  = probe_fifo_q[probe_rd_q].kind;
+  assign probe_o.tag   = probe_tag_t'(probe_fifo_q[probe_rd_q].slot);
   assign probe_go      = probe_valid_o && probe_ready_i;
 
   // Way frees
@@ -460,10 +462,6 @@ module tst_snoop_pool #(
       probe_wr_q   <= '0;
       probe_rd_q   <= '0;
       probe_cnt_q  <= '0;
-      asked_fifo_q <= '0;
-      asked_wr_q   <= '0;
-      asked_rd_q   <= '0;
-      asked_cnt_q  <= '0;
       track_q      <= '0;
       buf_q        <= '0;
       buf_wr_q     <= '0;
@@ -508,7 +506,7 @@ module tst_snoop_pool #(
         same_q[ins_slot]       <= ins_same;
       end
 
-      // Probe answers, in order
+      // Probe answers
       if (probe_done_i.valid) begin
         probe_wait_q[answered] <= 1'b0;
         if (probe_done_i.dirty && desc_q[answered].desc.prio) begin
@@ -524,15 +522,9 @@ module tst_snoop_pool #(
         probe_wr_q                    <= probe_wr_q + SlotBits'(1);
       end
       if (probe_go) begin
-        probe_rd_q               <= probe_rd_q + SlotBits'(1);
-        asked_fifo_q[asked_wr_q] <= probe_fifo_q[probe_rd_q].slot;
-        asked_wr_q               <= asked_wr_q + SlotBits'(1);
+        probe_rd_q <= probe_rd_q + SlotBits'(1);
       end
       probe_cnt_q <= probe_cnt_q + (SlotBits + 1)'(probe_push) - (SlotBits + 1)'(probe_go);
-      if (probe_done_i.valid) begin
-        asked_rd_q <= asked_rd_q + SlotBits'(1);
-      end
-      asked_cnt_q <= asked_cnt_q + (SlotBits + 1)'(probe_go) - (SlotBits + 1)'(probe_done_i.valid);
 
       // Data reads and the line buffer
       track_q[0].valid <= rd_old || rd_new;
@@ -577,9 +569,31 @@ module tst_snoop_pool #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) insert_valid_i |-> !valid_q[ins_slot])
   else $error("tst_snoop_pool: insert with no free slot");
 
+  // Slots whose probe the core port has taken and not yet answered
+  logic [Slots-1:0] asked_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      asked_q <= '0;
+    end else begin
+      if (probe_done_i.valid) begin
+        asked_q[answered] <= 1'b0;
+      end
+      if (probe_go) begin
+        asked_q[probe_fifo_q[probe_rd_q].slot] <= 1'b1;
+      end
+    end
+  end
+
   a_probe_answer_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) probe_done_i.valid |-> asked_cnt_q != '0)
-  else $error("tst_snoop_pool: probe answer with no probe outstanding");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    probe_done_i.valid |-> asked_q[answered] && valid_q[answered] && probe_wait_q[answered] &&
+                           (probe_done_i.tag >> SlotBits) == '0)
+  else
+    $error(
+        "tst_snoop_pool: probe answer for slot %0d, which has no probe outstanding",
+        probe_done_i.tag
+    );
 
   a_probe_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

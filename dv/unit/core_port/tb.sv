@@ -399,12 +399,14 @@ module tb;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Probers: a queue per prober, answered in order
+  // Probers: a queue per prober. Each probe gets a free tag when it is first
+  // offered, and its done pulse names that tag.
   // ---------------------------------------------------------------------------
   typedef struct {
     probe_req_t req;
     int unsigned prober;
     bit done_leave;
+    bit named;
   } prober_item_t;
 
   prober_item_t prober_queue[Probers][$];
@@ -419,6 +421,20 @@ module tb;
   } probe_answer_t;
 
   int unsigned probes_done = 0;
+  int unsigned probes_passed = 0;
+  int unsigned dones_passed[Probers];
+
+  // A random tag that none of the prober's outstanding probes holds
+  function automatic probe_tag_t free_tag(int unsigned prober);
+    bit [2**ProbeTagBits-1:0] used;
+    probe_tag_t tag;
+    used = '0;
+    for (int i = 0; i < prober_wait[prober].size(); i++) begin
+      used[prober_wait[prober][i].req.tag] = 1'b1;
+    end
+    do tag = probe_tag_t'($urandom); while (used[tag]);
+    return tag;
+  endfunction
 
   // A snoop engine's done pulse comes in the cycle after the answer, and the
   // L1 bits follow within SnoopBitsCycles
@@ -440,6 +456,8 @@ module tb;
     item.req.kind = kind;
     item.prober = prober;
     item.done_leave = leave;
+    item.req.tag = '0;
+    item.named = 1'b0;
     prober_queue[prober].push_back(item);
     if (trace)
       $display("%0d ask probe %0d line %h way %0d kind %0d", cycle, prober, addr, way, kind);
@@ -1183,16 +1201,23 @@ module tb;
   task automatic l1_probe_side(bit probe_fire, bit probe_rsp_fire);
     l1_probe_t item;
     l1_line_t line;
-    prober_item_t expect_item;
+    int found;
 
+    // Probes of one line reach the L1 in the order they were taken, probes of
+    // different lines in any order
     if (probe_fire) begin
-      if (issue_order.size() == 0) begin
-        fail("probe with nothing asked");
+      found = -1;
+      for (int i = issue_order.size() - 1; i >= 0; i--) begin
+        if (issue_order[i].req.addr == probe_o.addr) found = i;
+      end
+      if (found < 0) begin
+        fail($sformatf("probe of line %h with nothing asked for it", probe_o.addr));
       end else begin
-        expect_item = issue_order.pop_front();
-        if (expect_item.req.addr != probe_o.addr || expect_item.req.kind != probe_o.kind) begin
-          fail("probe out of order");
+        if (issue_order[found].req.kind != probe_o.kind) begin
+          fail($sformatf("probe of line %h out of order", probe_o.addr));
         end
+        if (found != 0) probes_passed++;
+        issue_order.delete(found);
       end
       if (owed_of(probe_o.addr) != 0) begin
         fail($sformatf("probe of line %h while a response is on its way", probe_o.addr));
@@ -1633,13 +1658,14 @@ module tb;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Probers: ask, then check each done pulse in order
+  // Probers: ask, then match each done pulse to its probe by tag
   // ---------------------------------------------------------------------------
   task automatic prober_model();
     prober_item_t item;
     probe_answer_t answer;
     l1_probe_t logged;
     tag_way_t entry;
+    int found;
     for (int p = 0; p < Probers; p++) begin
       if (probe_req_valid_i[p] && probe_req_ready_o[p]) begin
         item = prober_queue[p].pop_front();
@@ -1647,11 +1673,24 @@ module tb;
         issue_order.push_back(item);
       end
       if (probe_done_o[p].valid) begin
-        if (prober_wait[p].size() == 0) begin
-          fail($sformatf("done pulse for prober %0d with nothing asked", p));
+        found = -1;
+        for (int i = prober_wait[p].size() - 1; i >= 0; i--) begin
+          if (prober_wait[p][i].req.tag == probe_done_o[p].tag) found = i;
+        end
+        if (found < 0) begin
+          fail($sformatf("done pulse for prober %0d tag %0d with nothing asked", p,
+                         probe_done_o[p].tag));
           continue;
         end
-        item   = prober_wait[p].pop_front();
+        item = prober_wait[p][found];
+        for (int i = 0; i < found; i++) begin
+          if (prober_wait[p][i].req.addr == item.req.addr) begin
+            fail($sformatf("probe of line %h done ahead of an older probe of its line",
+                           item.req.addr));
+          end
+        end
+        if (found != 0) dones_passed[p]++;
+        prober_wait[p].delete(found);
         logged = find_answer(item.req.addr);
         if (logged.probe.addr != item.req.addr) begin
           fail("done pulse before the L1 answered");
@@ -1767,6 +1806,10 @@ module tb;
     queued_lines_t [MaxRings-1:0] probing_now;
     probing_now = '0;
     for (int p = 0; p < Probers; p++) begin
+      if (prober_queue[p].size() != 0 && !prober_queue[p][0].named) begin
+        prober_queue[p][0].req.tag = free_tag(p);
+        prober_queue[p][0].named = 1'b1;
+      end
       probe_req_valid_i[p] <= prober_queue[p].size() != 0;
       if (prober_queue[p].size() != 0) probe_req_i[p] <= prober_queue[p][0].req;
     end
@@ -1969,12 +2012,13 @@ module tb;
   endfunction
 
   task automatic dump_state();
-    $display("dut probe head %0d answer %0d issue %0d tail %0d shown %0d conflict %0d check %h",
-             dut.u_probe.head_q, dut.u_probe.answer_q, dut.u_probe.issue_q, dut.u_probe.tail_q,
-             dut.u_probe.shown_q, dut.u_probe.conflict_i, dut.u_probe.check_addr_o);
+    $display("dut probe head %0d answer %0d issue %0d shown %0d entry %0d conflict %b",
+             dut.u_probe.head_q, dut.u_probe.answer_q, dut.u_probe.issue_q, dut.u_probe.shown_q,
+             dut.u_probe.shown_idx_q, dut.u_probe.conflict_i);
     for (int i = 0; i < 4; i++) begin
-      $display("dut probe entry %0d line %h answered %0d", i, dut.u_probe.entry_q[i].addr,
-               dut.u_probe.entry_q[i].answered);
+      $display("dut probe entry %0d valid %0d waiting %0d asked %0d line %h answered %0d", i,
+               dut.u_probe.valid_q[i], dut.u_probe.waiting_q[i], dut.u_probe.asked_q[i],
+               dut.u_probe.entry_q[i].addr, dut.u_probe.entry_q[i].answered);
     end
     for (int i = 0; i < 2; i++) begin
       $display("dut wb entry %0d %p", i, dut.u_wb.entry_q[i]);
@@ -2732,6 +2776,59 @@ module tb;
     if (probes_done != done_before + 4) fail("probe of the held line not done");
   endtask
 
+  // Responses of lines A and B wait for the L1. The MSHR side probes A and
+  // then C, the evict unit B and then D, so both must see C and D done first.
+  task automatic test_probe_out_of_order();
+    line_addr_t held[2];
+    line_addr_t free_line[2];
+    int unsigned prober[2];
+    int unsigned done_before;
+    int unsigned passed_before[2];
+    prober = '{PROBER_MSHR, PROBER_EVICT};
+    for (int i = 0; i < 2; i++) begin
+      held[i] = pool_line(i, 6);
+      free_line[i] = pool_line(i + 2, 6);
+      install_line(held[i], 4 + i, make_state(16, 1'b1, 1'b0, 1'b0), golden_of(held[i]));
+      install_line(free_line[i], 1 + i, make_state(16, 1'b1, 1'b1, 1'b0),
+                   golden_of(free_line[i]));
+      give_l1(free_line[i], L1_SHARED, 1'b0, golden_of(free_line[i]));
+      passed_before[i] = dones_passed[prober[i]];
+    end
+    hold_rsp = 1'b1;
+    send_request(CORE_READ_SHARED, held[0]);
+    send_request(CORE_READ_SHARED, held[1]);
+    wait_cycles(20);
+    done_before = probes_done;
+    for (int i = 0; i < 2; i++) begin
+      ask_probe(prober[i], held[i], way_idx_t'(4 + i), PROBE_INVALIDATE, 1'b0);
+    end
+    for (int i = 0; i < 2; i++) begin
+      ask_probe(prober[i], free_line[i], way_idx_t'(1 + i), PROBE_INVALIDATE, 1'b0);
+    end
+    wait_cycles(150);
+    if (probes_done != done_before + 2) begin
+      fail($sformatf("%0d of 2 probes of free lines done while responses were held",
+                     probes_done - done_before));
+    end
+    for (int i = 0; i < 2; i++) begin
+      if (l1_of(free_line[i]).state != L1_INVALID) begin
+        fail($sformatf("line %h not probed while responses were held", free_line[i]));
+      end
+      if (dones_passed[prober[i]] != passed_before[i] + 1) begin
+        fail($sformatf("prober %0d did not see its second probe done first", prober[i]));
+      end
+    end
+
+    hold_rsp = 1'b0;
+    wait_quiet(1000);
+    for (int i = 0; i < 2; i++) begin
+      if (l1_of(held[i]).state != L1_INVALID) begin
+        fail($sformatf("probe of held line %h never reached the L1", held[i]));
+      end
+    end
+    if (probes_done != done_before + 4) fail("probes of the held lines not done");
+  endtask
+
   task automatic test_backpressure();
     for (int s = 0; s < 4; s++) begin
       for (int w = 0; w < 4; w++) begin
@@ -2857,6 +2954,7 @@ module tb;
       "probe_behind_queue": test_probe_behind_queue();
       "probe_service": test_probe_service();
       "probe_past_held": test_probe_past_held();
+      "probe_out_of_order": test_probe_out_of_order();
       "l1_errors": test_l1_errors();
       "backpressure": test_backpressure();
       "reset_mid": test_reset_mid();
@@ -2869,6 +2967,8 @@ module tb;
              writebacks_dropped);
     $display("%s: %0d L1-bit writes dropped after a fill of their way", test_name, writes_dropped);
     $display("%s: %0d snoop probes done a cycle after the answer", test_name, snoop_dones);
+    $display("%s: %0d probes sent ahead of older ones, done pulses out of order %p", test_name,
+             probes_passed, dones_passed);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;

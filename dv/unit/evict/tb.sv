@@ -222,11 +222,13 @@ module tb;
   victim_req_t victim_queue[$];
   bit victim_shown;
   int probe_done_idx;
+  int probes_passed = 0;
 
   typedef struct {
     int unsigned idx;
     int unsigned delay;
     bit dirty;
+    probe_tag_t tag;
   } pending_done_t;
 
   pending_done_t probe_pending  [$];
@@ -350,12 +352,19 @@ module tb;
         fail($sformatf("probe for line %h that needs none", probe_o.addr));
       end else begin
         model[i].probe_sent = 1'b1;
-        probe_pending.push_back('{idx: i, delay: probe_delay + rnd(4), dirty: chance(rate_dirty)
-                                });
+        probe_pending.push_back('{
+            idx: i,
+            delay: probe_delay + rnd(4),
+            dirty: chance(rate_dirty),
+            tag: probe_o.tag
+        });
       end
     end
     if (probe_done_i.valid) begin
       i = probe_done_idx;
+      if (probe_done_i.tag != probe_tag_t'(i)) begin
+        fail($sformatf("done pulse with tag %0d for a probe of victim %0d", probe_done_i.tag, i));
+      end
       model[i].probe_done = 1'b1;
       if (probe_done_i.dirty) model[i].dirty = 1'b1;
     end
@@ -372,7 +381,7 @@ module tb;
         fail("capture before the L1 was back-invalidated");
       end
       model[i].capture_sent = 1'b1;
-      capture_pending.push_back('{idx: i, delay: capture_delay + rnd(4), dirty: 0});
+      capture_pending.push_back('{idx: i, delay: capture_delay + rnd(4), dirty: 0, tag: '0});
     end
     if (capture_done_i.valid) model[capture_done_i.idx].capture_done = 1'b1;
 
@@ -559,6 +568,7 @@ module tb;
 
   task automatic drive_neighbours();
     int i;
+    int pick;
     victim_req_t request;
 
     // Victims from the core port, held until taken
@@ -572,16 +582,26 @@ module tb;
     end
     victim_valid_i <= victim_shown;
 
-    // Probe answers, in order
-    probe_done_i   <= '0;
-    if (probe_pending.size() != 0) begin
-      if (probe_pending[0].delay > 0) begin
-        probe_pending[0].delay--;
-      end else begin
-        probe_done_i <= '{valid: 1'b1, had_copy: 1'b1, dirty: probe_pending[0].dirty};
-        probe_done_idx = int'(probe_pending[0].idx);
-        void'(probe_pending.pop_front());
+    // Probe answers in any order, each named by the tag of its probe
+    probe_done_i <= '0;
+    pick = -1;
+    for (int k = 0; k < probe_pending.size(); k++) begin
+      if (probe_pending[k].delay > 0) begin
+        probe_pending[k].delay--;
+      end else if (pick < 0 || chance(50)) begin
+        pick = k;
       end
+    end
+    if (pick >= 0) begin
+      probe_done_i <= '{
+          valid: 1'b1,
+          tag: probe_pending[pick].tag,
+          had_copy: 1'b1,
+          dirty: probe_pending[pick].dirty
+      };
+      probe_done_idx = int'(probe_pending[pick].idx);
+      if (pick != 0) probes_passed++;
+      probe_pending.delete(pick);
     end
 
     // Captures, answered in any order
@@ -1096,6 +1116,7 @@ module tb;
     $display("%s: %0d victims, %0d home with data, %0d home tokens, %0d collects (%0d injected, %0d dropped), %0d claims, %0d offers dropped",
              test_name, taken_count, home_data, home_tokens, collects, collects_sent,
              collects_dropped, claims, offers_dropped);
+    $display("%s: %0d probes done ahead of an older one", test_name, probes_passed);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;

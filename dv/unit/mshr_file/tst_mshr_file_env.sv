@@ -268,6 +268,9 @@ module tst_mshr_file_env #(
   int          probe_q_line   [       $];
   probe_kind_e probe_q_kind   [       $];
   int          probe_q_due    [       $];
+  probe_tag_t  probe_q_tag    [       $];
+  int          probe_pick;
+  int          n_probe_passed;
 
   // Line loads owed
   int          load_line;
@@ -408,6 +411,8 @@ module tst_mshr_file_env #(
     probe_q_line.delete();
     probe_q_kind.delete();
     probe_q_due.delete();
+    probe_q_tag.delete();
+    probe_pick = -1;
     load_line = -1;
     back_q_ring.delete();
     back_q_addr.delete();
@@ -934,12 +939,24 @@ module tst_mshr_file_env #(
       end
     end
 
-    // Probe answers, in order, the dirty line written to the array first
+    // Probe answers, the dirty line written to the array first. Probes of
+    // different lines are done in any order, those of one line in order.
     probe_done = '0;
-    if (probe_q_due.size() > 0 && probe_q_due[0] <= int'(cycle)) begin
+    probe_pick = -1;
+    for (int k = 0; k < probe_q_due.size(); k++) begin
+      bit line_first;
+      line_first = 1'b1;
+      for (int j = 0; j < k; j++) begin
+        if (probe_q_line[j] == probe_q_line[k]) line_first = 1'b0;
+      end
+      if (line_first && probe_q_due[k] <= int'(cycle) && (probe_pick < 0 || $urandom % 2 == 1))
+        probe_pick = k;
+    end
+    if (probe_pick >= 0) begin
       int l;
-      l = probe_q_line[0];
+      l = probe_q_line[probe_pick];
       probe_done.valid = 1'b1;
+      probe_done.tag = probe_q_tag[probe_pick];
       probe_done.had_copy = l1_present[l];
       probe_done.dirty = l1_dirty[l];
     end
@@ -1513,13 +1530,14 @@ module tst_mshr_file_env #(
       probe_q_line.push_back(l);
       probe_q_kind.push_back(probe.kind);
       probe_q_due.push_back(int'(cycle) + 1 + int'($urandom % 5));
+      probe_q_tag.push_back(probe.tag);
       if (l >= 0) e_probe_wait[l] = 1'b1;
       note(l, $sformatf("probe %0d", probe.kind));
       n_probe++;
     end
     if (probe_done.valid) begin
       int l;
-      l = probe_q_line[0];
+      l = probe_q_line[probe_pick];
       note(l, $sformatf("probe done had %0d dirty %0d", l1_present[l], l1_dirty[l]));
       if (l1_dirty[l]) begin
         arr[l] = cur[l];
@@ -1527,11 +1545,13 @@ module tst_mshr_file_env #(
       end
       l1_dirty[l]  = 1'b0;
       l1_unique[l] = 1'b0;
-      if (probe_q_kind[0] == PROBE_INVALIDATE) l1_present[l] = 1'b0;
+      if (probe_q_kind[probe_pick] == PROBE_INVALIDATE) l1_present[l] = 1'b0;
       e_probe_wait[l] = 1'b0;
-      void'(probe_q_line.pop_front());
-      void'(probe_q_kind.pop_front());
-      void'(probe_q_due.pop_front());
+      if (probe_pick != 0) n_probe_passed++;
+      probe_q_line.delete(probe_pick);
+      probe_q_kind.delete(probe_pick);
+      probe_q_due.delete(probe_pick);
+      probe_q_tag.delete(probe_pick);
     end
 
     // Fill and load
@@ -1958,6 +1978,7 @@ module tst_mshr_file_env #(
              n_take, n_copy, n_record, n_holder, n_forward, n_handon);
     $display("  %0d probes (%0d before an answer) %0d fills %0d loads %0d re-armed %0d abandoned",
              n_probe, n_reprobe, n_fill, n_load, n_rearm, n_abandon);
+    $display("  %0d probes done ahead of an older one", n_probe_passed);
     if (checks == 0) begin
       fail("nothing was checked");
     end

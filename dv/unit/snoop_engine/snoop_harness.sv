@@ -283,6 +283,8 @@ module snoop_harness #(
   int               n_dropped;
   int               n_probe;
   int               n_unit_push;
+  int               n_probe_passed;
+  int               answer_pick;
   int               n_free;
   int               n_same_line;
   int               n_own;
@@ -323,6 +325,7 @@ module snoop_harness #(
   line_data_t       data_pipe            [DataReadLatency];
   int               probe_answer_q       [              $];
   int               probe_due_q          [              $];
+  probe_tag_t       probe_tag_q          [              $];
   logic             probe_hold;
   int               probe_delay_max;
   int               rate_req;
@@ -899,6 +902,7 @@ module snoop_harness #(
     free_q_cycle.delete();
     probe_answer_q.delete();
     probe_due_q.delete();
+    probe_tag_q.delete();
     for (int i = 0; i < Lines; i++) begin
       line_q[i].delete();
       lines[i].push_pending = 1'b0;
@@ -1273,14 +1277,35 @@ module snoop_harness #(
           end
           probe_answer_q.push_back(id);
           probe_due_q.push_back(cycle + rnd(1, probe_delay_max));
+          probe_tag_q.push_back(probe.tag);
         end
       end
       probe_done <= '0;
-      if (probe_answer_q.size() != 0 && !probe_hold && probe_due_q[0] <= cycle) begin
+      // Answers of different lines come back in any order, those of one line
+      // in the order asked
+      answer_pick = -1;
+      if (!probe_hold) begin
+        for (int k = 0; k < probe_answer_q.size(); k++) begin
+          bit line_first;
+          line_first = 1'b1;
+          for (int j = 0; j < k; j++) begin
+            if (msgs[probe_answer_q[j]].line == msgs[probe_answer_q[k]].line) line_first = 1'b0;
+          end
+          if (line_first && probe_due_q[k] <= cycle && (answer_pick < 0 || rnd(0, 1) == 1)) begin
+            answer_pick = k;
+          end
+        end
+      end
+      if (answer_pick >= 0) begin
         int   id;
         logic dirty;
-        void'(probe_due_q.pop_front());
-        id = probe_answer_q.pop_front();
+        probe_tag_t tag;
+        id = probe_answer_q[answer_pick];
+        tag = probe_tag_q[answer_pick];
+        if (answer_pick != 0) n_probe_passed++;
+        probe_answer_q.delete(answer_pick);
+        probe_due_q.delete(answer_pick);
+        probe_tag_q.delete(answer_pick);
         // Only an L1 that still holds the line unique can answer dirty
         dirty = lines[msgs[id].line].l1_writable && 1'(rnd(0, 1));
         lines[msgs[id].line].l1_writable = 1'b0;
@@ -1301,7 +1326,7 @@ module snoop_harness #(
         msgs[id].alone_at_answer = pending_msgs(1'b0) == 1;
         l1_line_q.push_back(msgs[id].line);
         l1_down_q.push_back(msgs[id].probe_down);
-        probe_done <= '{valid: 1'b1, had_copy: 1'b1, dirty: dirty};
+        probe_done <= '{valid: 1'b1, tag: tag, had_copy: 1'b1, dirty: dirty};
       end
 
       // Returns taken into the buffer
@@ -1799,6 +1824,7 @@ module snoop_harness #(
     n_dropped = 0;
     n_probe = 0;
     n_unit_push = 0;
+    n_probe_passed = 0;
     n_free = 0;
     n_same_line = 0;
     n_own = 0;

@@ -119,6 +119,9 @@ module tb;
            g_ring[1].u_harness.n_first_access, g_ring[1].u_harness.max_pending,
            g_ring[1].u_harness.max_open);
 
+    cover_line(0, "probe done out of order", g_ring[0].u_harness.n_probe_passed);
+    cover_line(1, "probe done out of order", g_ring[1].u_harness.n_probe_passed);
+
     // The latency test needs slots taken before the line is read
     if (test == 3) begin
       need(0, "data messages sent a cycle early", g_ring[0].u_harness.n_late, 20);
