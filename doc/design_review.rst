@@ -442,8 +442,11 @@ Rows marked open are listed in the README's known issues.
        and once the four-entry queue is full the probers too, so snoops of
        other lines wait for the L1.
      - moderate
-     - Open. Every prober matches done pulses to its probes in asking order,
-       so the fix needs a tag on each probe and its done pulse, entries that
-       retire in issue order, and per-line order kept at issue.
+     - The probe service sends the oldest waiting probe whose line has no
+       response, writeback or stage-3 hit on its way, so only a probe of a
+       held line waits, while fewer than four such probes wait. Probes of one
+       line keep their order. Every probe carries its prober's tag (window
+       slot, MSHR or victim index), the done pulse returns it, and each
+       prober releases the named probe.
      - ``four_agents/rsp_backpressure_snoop`` in the four small builds,
-       ``dv/unit/core_port`` ``probe_past_held`` (known issues)
+       ``dv/unit/core_port`` ``probe_past_held`` and ``probe_out_of_order``

@@ -233,6 +233,15 @@ and not accepted. It accepts no first beat of a writeback while a probe of its
 line is offered or waits for its answer, so a line in the writeback buffer is
 still there when the L1 answers.
 
+A probe of a line with a response on ``core_rsp`` waits until the L1 has
+accepted that response's last beat. This is the only way ``core_rsp_ready``
+holds up a probe. Probes of other lines are sent ahead of the waiting one, as
+long as fewer than four probes wait for held responses at the same time. For
+example, while the L1 holds back a read response for line A, a snoop that
+needs line B still gets its probe of B answered, and the probe of A follows
+once the response of A is taken. Probes of one line are sent in the order the
+L2 decided them.
+
 After a probe the L1 copy is gone (invalidate) or shared (downgrade). A
 writeback that arrives after the answer to a probe of its line is dropped,
 because the answer already carried its data.

@@ -181,7 +181,7 @@ Channels
      - snoop engines, MSHR, evict
      - core port
      - ``probe_req_t``, ``probe_done_t``
-     - valid/ready, answers in order per requester
+     - valid/ready, done pulses in any order, each with its probe's tag
    * - core tag read
      - core port
      - tag array
@@ -357,6 +357,82 @@ the ring and goes straight to answering, probe first. Such a request is
 counted as a miss. A request that is not behind keeps the hit latency even
 when the L1-unique bit is set, because by the interface rules the L1 then has
 dropped its clean copy.
+
+Probe service
+-------------
+
+The core port's probe service (``tst_core_probe``) is the only driver of the
+L1's probe channel. It takes probes from four probers round robin into four
+entries and sends them to the L1 one at a time. Each cycle in which no probe
+is on the channel, it picks the oldest waiting entry whose line is free, and
+shows that probe from the next cycle until the L1 takes it. A line is free
+when no response of the line is between the hit decision and the L1, no
+writeback of the line is still short of the array and no hit of the line is
+in stage 3. An entry also waits while an older waiting entry holds the same
+line, so the probes of one line go out in the order they were taken.
+
+The L1 answers in the order it was asked, so sent entries are kept in a small
+list of entry indices in send order. The answer, the beat writes into the
+array, the L1-bit write and the done pulse all follow that list. A snoop
+engine's done pulse comes in the cycle after the answer's last beat, and the
+others once the L1 bits are written, as described under Timing contracts
+between units.
+
+Every probe carries a tag chosen by its prober, and the done pulse returns
+it, because done pulses now come back in a different order from the one in
+which the probes were asked. A prober must not reuse a tag before its done
+pulse.
+
+.. list-table::
+   :header-rows: 1
+
+   * - prober
+     - tag
+     - what the done pulse releases
+   * - snoop engine, one per ring
+     - issue-window slot (0 to 7)
+     - the slot's answer, which may leave in the same cycle
+   * - MSHR file
+     - MSHR index (0 to 15)
+     - the entry's hand-on or response
+   * - evict unit
+     - victim entry (0 to 7)
+     - the entry's capture or victim message
+
+The snoop engine sends its probes in slot order and the MSHR and evict units
+have at most one probe per entry, so each can take its done pulses in any
+order. The issue window still keeps the answers of one line in decision
+order, because its slots of one line wait for each other.
+
+The service holds these registers per entry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - meaning
+   * - ``valid_q``
+     - the entry holds a probe, from the take until its L1 bits are written
+   * - ``waiting_q``
+     - taken and not yet accepted by the L1
+   * - ``asked_q``
+     - accepted by the L1, last answer beat not yet taken
+   * - ``older_q``, ``same_q``
+     - waiting entries taken earlier, and those of them with the same line
+   * - ``order_q``
+     - sent entries in send order, read at the answer and at completion
+
+For example, the L1 holds ``core_rsp_ready`` low with a read response of line
+A in the output register. Snoop engine 0 then asks for a probe of A (tag 2)
+and one of B (tag 5), and the evict unit one of C (tag 1). The probe of A
+waits, B and C go out and are answered, and snoop engine 0 sees tag 5 done
+before tag 2. Once the L1 takes the response, the probe of A goes out.
+
+A probe also waits when all four entries hold probes of lines whose
+responses are held, because the service takes no more probes then. The
+entries are a fixed set of flops, and the pick is an age compare over four
+entries fed by one line compare per entry and response, so no search grows
+with the queue.
 
 Timing contracts between units
 ------------------------------

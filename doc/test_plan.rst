@@ -456,8 +456,7 @@ Four agents (``dv/top/four_agents``)
        store hit and a read miss pending. Stop 4 stores to both lines while
        stops 1 and 3 use 8 other lines of stop 0, half with L1 copies.
      - No probe of a line with an open response, the other lines finish while
-       ready is low, and everything completes. Known issue (design review
-       F29).
+       ready is low, and everything completes (design review F29).
    * - ``victims_full``
      - Stop 0 owns every way of the 8 ring-0 sets, memory stop 5 fills every
        data slot of stops 0 and 1, stop 0 misses twice per set and other
@@ -607,7 +606,12 @@ reach from the ports.
        the line's way. The allocation waits until the probe is done.
    * - ``core_port/probe_past_held``
      - With a response of line A held, probes of other lines from every
-       prober reach the L1 and are done. Known issue (design review F29).
+       prober reach the L1 and are done, so snoop engine 0 sees its later
+       probe done first (design review F29).
+   * - ``core_port/probe_out_of_order``
+     - With responses of lines A and B held, the MSHR side probes A and then
+       C, and the evict unit B and then D. Both see their second probe done
+       first, and A and B follow once the L1 takes the responses.
    * - ``core_port/l1_errors``
      - Every broken L1 beat raises ``ERR_L1_PROTOCOL`` with its address. The
        bench also checks that a snoop's probe is done in the cycle after the

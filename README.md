@@ -128,11 +128,6 @@ and reports them without failing.
   hand-on. Next come the issue window's stage 0 and 1 checks into the slot
   pick (about -570 ps) and the MSHR entry's hand-on decision. Place and route
   (`make pnr`) is not built.
-- While the L1 holds `core_rsp_ready` low, a probe that must wait for the held
-  response blocks every later probe, so other agents' snoops that need this
-  L1 wait for it (`rsp_backpressure_snoop` in the four small builds,
-  `dv/unit/core_port` `probe_past_held`). Every prober matches done pulses to
-  its probes in asking order, so the fix needs tagged done pulses.
 - Home slots are reserved while any snooped request is in snoop stage 0 or
   1, before the stop knows whether it must answer, so under heavy request
   traffic home slots are often reserved and left empty.
