@@ -612,6 +612,10 @@ reach from the ports.
      - With responses of lines A and B held, the MSHR side probes A and then
        C, and the evict unit B and then D. Both see their second probe done
        first, and A and B follow once the L1 takes the responses.
+   * - ``evict``, ``mshr_file`` and ``snoop_engine`` tests
+     - The benches' probe service answers probes of different lines in a
+       random order and returns each probe's tag. The unit must release the
+       named entry or slot, and probes of one line are answered in order.
    * - ``core_port/l1_errors``
      - Every broken L1 beat raises ``ERR_L1_PROTOCOL`` with its address. The
        bench also checks that a snoop's probe is done in the cycle after the
