@@ -38,3 +38,4 @@ report_worst_slack -digits 1 > $out/worst_slack.txt
 report_cell_usage -flat > $out/cells.txt
 report_checks -path_count 20 > $out/paths.txt
 report_memories > $out/memories.txt
+report_checks -path_count 100000 -slack_max 0 -format end > $out/failing_endpoints.txt
