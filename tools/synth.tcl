@@ -1,7 +1,7 @@
 # Synthesis and timing of one top at the slow corner
 # Inputs come from the environment: SYNTH_TOP, SYNTH_FILE_LIST, SYNTH_SDC,
 # SYNTH_OUT, SYNTH_LIBS (standard cells first, macros last), SYNTH_DONT_USE
-# and SYNTH_THREADS.
+# and SYNTH_THREADS; SYNTH_DEFINES is optional.
 
 proc file_list {path} {
   set files {}
@@ -26,11 +26,18 @@ foreach lib $::env(SYNTH_LIBS) {
 set_dont_use $::env(SYNTH_DONT_USE)
 set_thread_count $::env(SYNTH_THREADS)
 
-read_rtl -top $::env(SYNTH_TOP) -ignore_assertions {*}[file_list $::env(SYNTH_FILE_LIST)]
+set defines {}
+if {[info exists ::env(SYNTH_DEFINES)]} {
+  foreach define $::env(SYNTH_DEFINES) {
+    lappend defines -define $define
+  }
+}
+read_rtl -top $::env(SYNTH_TOP) -ignore_assertions {*}$defines {*}[file_list $::env(SYNTH_FILE_LIST)]
 set_design_rules -same_polarity
 read_sdc $::env(SYNTH_SDC)
 
-synthesize
+# The stages guide the equivalence checker
+synthesize -stages $out/stages
 
 write_netlist $out/$::env(SYNTH_TOP).v
 report_results > $out/results.txt

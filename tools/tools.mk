@@ -20,3 +20,20 @@ synth_summary = awk '/^cells /{cells=$$2} /^worst slack /{slack=$$3} END{ \
   printf "worst slack %s ps\ncells %s\n", slack, cells}' $(1)
 
 TOOL_VERSIONS := poppy --version; gatesyn --version; laypnr -version; eqcheck --version
+
+# Place and route: the stock flow with the router standing in for OpenROAD.
+# Run from the layout's own folder, which the flow takes as WORK_HOME.
+PNR_ROUTER := /usr/local/bin/laypnr
+pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1) OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(2)
+
+# Equivalence of a netlist to its RTL: a flat reference of the RTL, then the
+# job of tools/eqcheck.yaml. The checker refuses inputs in its own folder and
+# paths through links, so each check runs in a real folder with its inputs in
+# in/ below it.
+equiv_reference = gatesyn ref --top $(1) --ignore-assertions $(foreach define,$(2),-D $(define)) \
+  $(foreach lib,$(3),--lib $(lib)) -o $(4) $(5)
+EQUIV_JOB := tools/eqcheck.yaml
+EQUIV_CHECK := eqcheck --config
+
+# Gate-level simulation: the kit's cell models without their timing
+gate_sim = poppy sim -nospecify -f $(1) --top tb --seed $(2) $(3)
