@@ -1,0 +1,110 @@
+#!/usr/bin/env python3
+"""Table of routed layouts from the flow's reports."""
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+
+
+class MissingSection(Exception):
+    pass
+
+
+def read_summary(path):
+    if not path.is_file():
+        raise MissingSection(f"{path} is missing")
+    fields = {}
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if not words:
+            continue
+        if words[0] == "routed" and len(words) == 2:
+            fields["routed"] = words[1] == "1"
+        elif words[0] == "area" and len(words) == 2:
+            fields["area"] = float(words[1])
+        elif words[0] == "die" and len(words) == 3:
+            fields["die"] = (float(words[1]), float(words[2]))
+        elif words[0] == "corner" and len(words) == 6:
+            fields[f"{words[1]} setup"] = float(words[3])
+            fields[f"{words[1]} hold"] = float(words[5])
+        else:
+            raise MissingSection(f"{path}: unparsed line '{line}'")
+    needed = ["routed", "area", "die"] + [f"{c} {k}" for c in CORNERS for k in ("setup", "hold")]
+    for key in needed:
+        if key not in fields:
+            raise MissingSection(f"{path}: no {key}")
+    return fields
+
+
+def count_drc(path):
+    # The router writes one block per violation, each opened by its type
+    if not path.is_file():
+        raise MissingSection(f"{path} is missing")
+    return sum(1 for line in path.read_text().splitlines() if line.startswith("violation type"))
+
+
+def runtime(log_dir):
+    # Every step's log ends with its elapsed time as [h:]m:s
+    logs = sorted(log_dir.glob("[1-6]_*.log"))
+    if not logs:
+        raise MissingSection(f"no step logs in {log_dir}")
+    seconds = 0
+    for log in logs:
+        times = re.findall(r"Elapsed time: ([0-9:.]+)\[h:\]min:sec", log.read_text(errors="replace"))
+        if not times:
+            continue
+        parts = [float(part) for part in times[-1].split(":")]
+        while len(parts) < 3:
+            parts.insert(0, 0.0)
+        seconds += parts[0] * 3600 + parts[1] * 60 + parts[2]
+    if seconds == 0:
+        raise MissingSection(f"no elapsed times in the logs of {log_dir}")
+    return seconds
+
+
+def layout_row(work_home, nickname):
+    reports = Path(work_home) / "reports" / "asap7" / nickname / "base"
+    logs = Path(work_home) / "logs" / "asap7" / nickname / "base"
+    summary = read_summary(reports / "6_layout_summary.rpt")
+    row = [
+        nickname,
+        "yes" if summary["routed"] else "no",
+        str(count_drc(reports / "5_route_drc.rpt")),
+    ]
+    row += [f"{summary[f'{c} {k}']:.1f}" for c in CORNERS for k in ("setup", "hold")]
+    width, height = summary["die"]
+    row += [f"{summary['area']:,.0f}", f"{width:.0f} x {height:.0f}", f"{runtime(logs) / 60:.0f}"]
+    slacks = [summary[f"{c} {k}"] for c in CORNERS for k in ("setup", "hold")]
+    met = summary["routed"] and row[2] == "0" and min(slacks) >= 0
+    return row + ["yes" if met else "no"]
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("layouts", nargs="+", metavar="WORK_HOME:NICKNAME")
+    args = parser.parse_args()
+
+    header = ["layout", "routed", "DRC"]
+    header += [f"{c} {k} (ps)" for c in CORNERS for k in ("setup", "hold")]
+    header += ["cell area (um2)", "die (um)", "runtime (min)", "met"]
+    rows = []
+    failed = False
+    for layout in args.layouts:
+        work_home, _, nickname = layout.rpartition(":")
+        try:
+            rows.append(layout_row(work_home, nickname))
+        except (MissingSection, ValueError) as error:
+            print(f"{nickname}: {error}", file=sys.stderr)
+            failed = True
+
+    widths = [max(len(row[i]) for row in [header] + rows) for i in range(len(header))]
+    for row in [header, ["-" * width for width in widths]] + rows:
+        print("| " + " | ".join(cell.ljust(width) for cell, width in zip(row, widths)) + " |")
+    return 1 if failed or not rows else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
