@@ -4,6 +4,7 @@ SHELL := bash
 .SHELLFLAGS := -o pipefail -c
 BUILD := build
 JOBS ?= $(shell nproc)
+SYNTH_THREADS ?= 4
 
 include tools/tools.mk
 include syn/asap7.mk
@@ -62,7 +63,7 @@ VERILATOR_ERROR_RE := ^(\[[^]]*\] )?%(Error|Fatal)
 VERILATOR_SIM := verilator "$(VERILATOR_COMPILE)" "$(VERILATOR_RUN)" "$(VERILATOR_ERROR_RE)"
 TEST_SIMS := --sim $(VERILATOR_SIM) --sim $(SIM_NAME) "$(SIM_COMPILE)" "$(SIM_RUN)" "$(SIM_ERROR_RE)"
 
-.PHONY: all lint elab test model synth mutants mutants-draw versions clean FORCE
+.PHONY: all lint elab test model synth pnr equiv gates mutants mutants-draw versions clean FORCE
 
 all: lint elab test
 
@@ -139,16 +140,70 @@ test:
 model:
 	$(MAKE) -C model
 
-# Full size by default; SYNTH_TOP and SYNTH_FILES pick another top and file list
+# Full size by default; SYNTH_TOP, SYNTH_FILES and SYNTH_DEFINES pick another
+# top, file list and build, SYNTH_DIR the output folder
 SYNTH_TOP ?= tst_l2c
 SYNTH_FILES ?= $(TOP_LIST)
+SYNTH_DEFINES ?=
+SYNTH_DIR ?= $(BUILD)/synth
 
 synth:
-	@mkdir -p $(BUILD)/synth
-	SYNTH_TOP=$(SYNTH_TOP) SYNTH_FILE_LIST=$(SYNTH_FILES) SYNTH_SDC=syn/tst_l2c.sdc SYNTH_OUT=$(BUILD)/synth \
-	SYNTH_LIBS="$(SLOW_CELL_LIBS) $(MACRO_LIBS)" SYNTH_DONT_USE="$(DONT_USE_CELLS)" SYNTH_THREADS=$(JOBS) \
-	  $(SYNTH_TOOL) > $(BUILD)/synth/synth.log 2>&1 || (tail -20 $(BUILD)/synth/synth.log; exit 1)
-	@$(call synth_summary,$(BUILD)/synth/results.txt) | tee $(BUILD)/synth/summary.txt
+	@mkdir -p $(SYNTH_DIR)
+	SYNTH_TOP=$(SYNTH_TOP) SYNTH_FILE_LIST=$(SYNTH_FILES) SYNTH_DEFINES="$(SYNTH_DEFINES)" SYNTH_SDC=syn/tst_l2c.sdc \
+	SYNTH_OUT=$(SYNTH_DIR) SYNTH_LIBS="$(SLOW_CELL_LIBS) $(MACRO_LIBS)" SYNTH_DONT_USE="$(DONT_USE_CELLS)" \
+	SYNTH_THREADS=$(SYNTH_THREADS) $(SYNTH_TOOL) > $(SYNTH_DIR)/synth.log 2>&1 || (tail -20 $(SYNTH_DIR)/synth.log; exit 1)
+	@$(call synth_summary,$(SYNTH_DIR)/results.txt) | tee $(SYNTH_DIR)/summary.txt
+
+# Layout of the 16-set build: synthesis, the flow from syn/config.mk in its
+# own folder, then the table of the flow's reports. PNR_CORES is kept low
+# because the machine is shared.
+PNR_DIR := $(BUILD)/pnr
+PNR_TOP := tst_l2c_build
+PNR_BUILD := BuildSmall
+PNR_CORES ?= 4
+PNR_NETLIST := $(PNR_DIR)/synth/$(PNR_TOP).v
+PNR_RESULTS := $(PNR_DIR)/flow/results/asap7/tst_l2c_small/base
+
+pnr:
+	@mkdir -p $(PNR_DIR)/flow
+	@{ cat $(TOP_LIST); echo lint/tst_l2c_builds_pkg.sv; echo lint/tst_l2c_build.sv; } > $(PNR_DIR)/files.f
+	$(MAKE) --no-print-directory synth SYNTH_TOP=$(PNR_TOP) SYNTH_FILES=$(PNR_DIR)/files.f \
+	  SYNTH_DEFINES=TST_L2C_BUILD=$(PNR_BUILD) SYNTH_DIR=$(PNR_DIR)/synth
+	cd $(PNR_DIR)/flow && $(call pnr_flow,$(CURDIR)/syn/config.mk,$(PNR_CORES)) \
+	  SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_NETLIST) > flow.log 2>&1 || (tail -30 flow.log; exit 1)
+	python3 syn/pnr_report.py $(PNR_DIR)/flow:tst_l2c_small | tee $(PNR_DIR)/table.txt
+
+# Equivalence of the routed 16-set netlist to its RTL, with the synthesis
+# stages as hints
+EQUIV_DIR := $(BUILD)/equiv
+
+equiv:
+	@test -f $(PNR_RESULTS)/6_final.v || { echo "no routed netlist, run make pnr first"; exit 1; }
+	@rm -rf $(EQUIV_DIR); mkdir -p $(EQUIV_DIR)/in
+	$(call equiv_reference,$(PNR_TOP),SYNTHESIS TST_L2C_BUILD=$(PNR_BUILD),$(SLOW_CELL_LIBS) $(MACRO_LIBS), \
+	  $(EQUIV_DIR)/in/ref.v,$$(cat $(PNR_DIR)/files.f)) > $(EQUIV_DIR)/ref.log 2>&1 || (tail -20 $(EQUIV_DIR)/ref.log; exit 1)
+	cp $(PNR_RESULTS)/6_final.v $(EQUIV_DIR)/in/netlist.v
+	cp -r $(PNR_DIR)/synth/stages $(EQUIV_DIR)/in/stages
+	sed -e 's|@TOP@|$(PNR_TOP)|' -e "s|@LIBS@|$$(printf "'%s', " $(SLOW_CELL_LIBS) $(MACRO_LIBS) | sed 's/, $$//')|" \
+	  $(EQUIV_JOB) > $(EQUIV_DIR)/job.yaml
+	cd $(EQUIV_DIR) && $(EQUIV_CHECK) job.yaml > run.log 2>&1; status=$$?; tail -5 run.log; \
+	  echo "equivalence exit $$status"; exit $$status
+
+# Gate-level run of the full-size netlist from make synth: one top-level test,
+# with every control output checked for unknowns after a reset from X
+GATE_DIR := $(BUILD)/gates
+GATE_TEST ?= read_miss
+GATE_MODELS := $(sort $(wildcard $(ASAP7_PLATFORM)/verilog/stdcell/*RVT*.v)) $(ASAP7_PLATFORM)/verilog/stdcell/empty.v
+
+gates:
+	@test -f $(BUILD)/synth/tst_l2c.v || { echo "no full-size netlist, run make synth first"; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	sed 's/^module tst_l2c\b/module tst_l2c_netlist/' $(BUILD)/synth/tst_l2c.v > $(GATE_DIR)/tst_l2c_netlist.v
+	{ cat dv/gate/files.f; echo $(GATE_DIR)/tst_l2c_netlist.v; printf '%s\n' $(GATE_MODELS); } > $(GATE_DIR)/files.f
+	$(call gate_sim,$(GATE_DIR)/files.f,1,+test=$(GATE_TEST) +seed=1) > $(GATE_DIR)/$(GATE_TEST).log 2>&1; \
+	  status=$$?; grep -E '^X CHECK|TEST (PASSED|FAILED)' $(GATE_DIR)/$(GATE_TEST).log; \
+	  grep -q 'TEST PASSED' $(GATE_DIR)/$(GATE_TEST).log && ! grep -qE '$(SIM_ERROR_RE)' $(GATE_DIR)/$(GATE_TEST).log \
+	  && grep -q 'unknown on 0$$' $(GATE_DIR)/$(GATE_TEST).log && [ $$status -eq 0 ]
 
 # Mutants run for the units whose tests passed in the last make test, or for
 # the units named in MUTANT_UNITS. Each mutant builds its own model to run one
