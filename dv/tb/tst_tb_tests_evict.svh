@@ -4,7 +4,9 @@
   // Cover points read the eviction unit's offers directly. An offer counts as
   // waiting for a busy line when it stays untaken in a cycle in which its line
   // is in a snoop stage, and as dropped when its taker takes it after a snoop
-  // has claimed the entry.
+  // has claimed the entry. Gate-level runs leave them out, because the
+  // netlist has no eviction unit to look into.
+`ifndef TST_GATE_LEVEL
   for (genvar stop = 0; stop < MaxStops; stop++) begin : g_evict_cover
     if (stop < Stops && AgentMask[stop]) begin : g_agent
       bit collect_waited;
@@ -60,6 +62,7 @@
       end
     end
   end
+`endif
 
   // A COLLECT offer kept waiting by full MSHRs
   //

@@ -1,0 +1,14 @@
+rtl/pkg/tst_pkg.sv
++incdir+dv/tb
+dv/gate/tst_tb_cfg_pkg.sv
+dv/tb/tst_tb_pkg.sv
+dv/tb/tst_tb_pass_stop.sv
+dv/tb/tst_tb_mem_stop.sv
+dv/tb/tst_tb_ring_monitor.sv
+dv/tb/tst_tb_l1.sv
+dv/tb/tst_tb_ring.sv
+dv/tb/tst_tb_test.sv
+dv/tb/tb.sv
+dv/gate/tst_l2c.sv
+dv/gate/tst_gate_macros.sv
++define+TST_GATE_LEVEL
