@@ -30,7 +30,7 @@ pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1) OPENROAD_EXE=$(PN
 # job of tools/eqcheck.yaml. The checker refuses inputs in its own folder and
 # paths through links, so each check runs in a real folder with its inputs in
 # in/ below it.
-equiv_reference = gatesyn ref --top $(1) --ignore-assertions $(foreach define,$(2),-D $(define)) \
+equiv_reference = gatesyn ref --top $(1) --ignore-assertions --findings $(4).findings $(foreach define,$(2),-D $(define)) \
   $(foreach lib,$(3),--lib $(lib)) -o $(4) $(5)
 EQUIV_JOB := tools/eqcheck.yaml
 EQUIV_CHECK := eqcheck --config
