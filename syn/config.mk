@@ -32,10 +32,15 @@ export PLACE_DENSITY_LB_ADDON ?= 0.10
 # Hold is fixed at the fast corner with a little margin for the routed wires
 export HOLD_SLACK_MARGIN ?= 10
 
+# Hooks
+export PRE_FLOORPLAN_TCL = $(SYN_DIR)/data_pins_only.tcl
+export PRE_GLOBAL_PLACE_SKIP_IO_TCL = $(SYN_DIR)/data_pins_only.tcl
+export PRE_GLOBAL_PLACE_TCL = $(SYN_DIR)/data_pins_only.tcl
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/layout_summary.tcl
 
 # The RTL misses the period by about a fifth at synthesis, so setup repair is
 # bounded to keep the runtime in hand. Hold repair is not bounded.
 export TNS_END_PERCENT ?= 10
+export REMOVE_ABC_BUFFERS ?= 1
 export SKIP_LAST_GASP ?= 1
 export SKIP_INCREMENTAL_REPAIR ?= 1
