@@ -63,7 +63,7 @@ VERILATOR_ERROR_RE := ^(\[[^]]*\] )?%(Error|Fatal)
 VERILATOR_SIM := verilator "$(VERILATOR_COMPILE)" "$(VERILATOR_RUN)" "$(VERILATOR_ERROR_RE)"
 TEST_SIMS := --sim $(VERILATOR_SIM) --sim $(SIM_NAME) "$(SIM_COMPILE)" "$(SIM_RUN)" "$(SIM_ERROR_RE)"
 
-.PHONY: all lint elab test model synth pnr equiv gates mutants mutants-draw versions clean FORCE
+.PHONY: all lint elab test model synth pnr pnr-unit equiv gates mutants mutants-draw versions clean FORCE
 
 all: lint elab test
 
@@ -173,18 +173,44 @@ pnr:
 	  SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_NETLIST) > flow.log 2>&1 || (tail -30 flow.log; exit 1)
 	python3 syn/pnr_report.py $(PNR_DIR)/flow:tst_l2c_small | tee $(PNR_DIR)/table.txt
 
-# Equivalence of the routed 16-set netlist to its RTL, with the synthesis
-# stages as hints
-EQUIV_DIR := $(BUILD)/equiv
+# One unit at full size, in its own folder: make pnr-unit UNIT=ring
+UNIT ?=
+UNIT_DIR := $(BUILD)/pnr_$(UNIT)
+
+pnr-unit:
+	@test -n "$(unit_top.$(UNIT))" || { echo "UNIT must name one of: $(UNITS)"; exit 1; }
+	@mkdir -p $(UNIT_DIR)/flow
+	@printf '%s\n' $(PKG) $(LIB) $(call unit_files,$(UNIT)) > $(UNIT_DIR)/files.f
+	$(MAKE) --no-print-directory synth SYNTH_TOP=$(unit_top.$(UNIT)) SYNTH_FILES=$(UNIT_DIR)/files.f \
+	  SYNTH_DIR=$(UNIT_DIR)/synth
+	cd $(UNIT_DIR)/flow && $(call pnr_flow,$(CURDIR)/syn/config.mk,$(PNR_CORES)) DESIGN_NAME=$(unit_top.$(UNIT)) \
+	  DESIGN_NICKNAME=$(UNIT) SYNTH_NETLIST_FILES=$(CURDIR)/$(UNIT_DIR)/synth/$(unit_top.$(UNIT)).v \
+	  > flow.log 2>&1 || (tail -30 flow.log; exit 1)
+	python3 syn/pnr_report.py $(UNIT_DIR)/flow:$(UNIT) | tee $(UNIT_DIR)/table.txt
+
+# Equivalence of a routed netlist to its RTL, with the synthesis stages as
+# hints: the 16-set build, or the unit of UNIT
+ifeq ($(UNIT),)
+EQUIV_TOP := $(PNR_TOP)
+EQUIV_FROM := $(PNR_DIR)
+EQUIV_DEFINES := SYNTHESIS TST_L2C_BUILD=$(PNR_BUILD)
+EQUIV_NETLIST := $(PNR_RESULTS)/6_final.v
+else
+EQUIV_TOP := $(unit_top.$(UNIT))
+EQUIV_FROM := $(UNIT_DIR)
+EQUIV_DEFINES := SYNTHESIS
+EQUIV_NETLIST := $(UNIT_DIR)/flow/results/asap7/$(UNIT)/base/6_final.v
+endif
+EQUIV_DIR := $(BUILD)/equiv$(if $(UNIT),_$(UNIT))
 
 equiv:
-	@test -f $(PNR_RESULTS)/6_final.v || { echo "no routed netlist, run make pnr first"; exit 1; }
+	@test -f $(EQUIV_NETLIST) || { echo "no routed netlist $(EQUIV_NETLIST), run the layout first"; exit 1; }
 	@rm -rf $(EQUIV_DIR); mkdir -p $(EQUIV_DIR)/in
-	$(call equiv_reference,$(PNR_TOP),SYNTHESIS TST_L2C_BUILD=$(PNR_BUILD),$(SLOW_CELL_LIBS) $(MACRO_LIBS), \
-	  $(EQUIV_DIR)/in/ref.v,$$(cat $(PNR_DIR)/files.f)) > $(EQUIV_DIR)/ref.log 2>&1 || (tail -20 $(EQUIV_DIR)/ref.log; exit 1)
-	cp $(PNR_RESULTS)/6_final.v $(EQUIV_DIR)/in/netlist.v
-	cp -r $(PNR_DIR)/synth/stages $(EQUIV_DIR)/in/stages
-	sed -e 's|@TOP@|$(PNR_TOP)|' -e "s|@LIBS@|$$(printf "'%s', " $(SLOW_CELL_LIBS) $(MACRO_LIBS) | sed 's/, $$//')|" \
+	$(call equiv_reference,$(EQUIV_TOP),$(EQUIV_DEFINES),$(SLOW_CELL_LIBS) $(MACRO_LIBS), \
+	  $(EQUIV_DIR)/in/ref.v,$$(cat $(EQUIV_FROM)/files.f)) > $(EQUIV_DIR)/ref.log 2>&1 || (tail -20 $(EQUIV_DIR)/ref.log; exit 1)
+	cp $(EQUIV_NETLIST) $(EQUIV_DIR)/in/netlist.v
+	cp -r $(EQUIV_FROM)/synth/stages $(EQUIV_DIR)/in/stages
+	sed -e 's|@TOP@|$(EQUIV_TOP)|' -e "s|@LIBS@|$$(printf "'%s', " $(SLOW_CELL_LIBS) $(MACRO_LIBS) | sed 's/, $$//')|" \
 	  $(EQUIV_JOB) > $(EQUIV_DIR)/job.yaml
 	cd $(EQUIV_DIR) && $(EQUIV_CHECK) job.yaml > run.log 2>&1; status=$$?; tail -5 run.log; \
 	  echo "equivalence exit $$status"; exit $$status

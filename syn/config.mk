@@ -1,12 +1,13 @@
-# Place and route of the 16-set build on ASAP7 under OpenROAD-flow-scripts
+# Place and route on ASAP7 under OpenROAD-flow-scripts: the 16-set build by
+# default, or one unit at full size when DESIGN_NAME names it
 SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 
 export PLATFORM = asap7
-export DESIGN_NAME = tst_l2c_build
-export DESIGN_NICKNAME = tst_l2c_small
+export DESIGN_NAME ?= tst_l2c_build
+export DESIGN_NICKNAME ?= tst_l2c_small
 
 # The netlist comes from our own synthesis, so the flow's Yosys step only copies it
-export SYNTH_NETLIST_FILES ?= $(SYN_DIR)/../build/pnr/synth/tst_l2c_build.v
+export SYNTH_NETLIST_FILES ?= $(SYN_DIR)/../build/pnr/synth/$(DESIGN_NAME).v
 export SDC_FILE = $(SYN_DIR)/tst_l2c.sdc
 
 # RAM macros
