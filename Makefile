@@ -176,6 +176,8 @@ pnr:
 # One unit at full size, in its own folder: make pnr-unit UNIT=ring
 UNIT ?=
 UNIT_DIR := $(BUILD)/pnr_$(UNIT)
+# Low, because a unit's die is sized by its ports rather than its cells
+UNIT_UTILIZATION ?= 20
 
 pnr-unit:
 	@test -n "$(unit_top.$(UNIT))" || { echo "UNIT must name one of: $(UNITS)"; exit 1; }
@@ -184,7 +186,7 @@ pnr-unit:
 	$(MAKE) --no-print-directory synth SYNTH_TOP=$(unit_top.$(UNIT)) SYNTH_FILES=$(UNIT_DIR)/files.f \
 	  SYNTH_DIR=$(UNIT_DIR)/synth
 	cd $(UNIT_DIR)/flow && $(call pnr_flow,$(CURDIR)/syn/config.mk,$(PNR_CORES)) DESIGN_NAME=$(unit_top.$(UNIT)) \
-	  DESIGN_NICKNAME=$(UNIT) SYNTH_NETLIST_FILES=$(CURDIR)/$(UNIT_DIR)/synth/$(unit_top.$(UNIT)).v \
+	  DESIGN_NICKNAME=$(UNIT) CORE_UTILIZATION=$(UNIT_UTILIZATION) SYNTH_NETLIST_FILES=$(CURDIR)/$(UNIT_DIR)/synth/$(unit_top.$(UNIT)).v \
 	  > flow.log 2>&1 || (tail -30 flow.log; exit 1)
 	python3 syn/pnr_report.py $(UNIT_DIR)/flow:$(UNIT) | tee $(UNIT_DIR)/table.txt
 

@@ -30,6 +30,9 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON ?= 0.10
 
+# A unit has thousands of ports for few cells, so pins take every track
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # Hold is fixed at the fast corner with a little margin for the routed wires
 export HOLD_SLACK_MARGIN ?= 10
 
