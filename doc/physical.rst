@@ -1,0 +1,246 @@
+Physical design
+===============
+
+The agent is laid out on ASAP7 by the stock OpenROAD-flow-scripts flow at
+333 MHz. Synthesis builds the netlist at the slow corner, and the flow takes
+it as ``SYNTH_NETLIST_FILES`` together with one ``syn/config.mk`` and one SDC,
+``syn/tst_l2c.sdc``. The same SDC serves synthesis and the layout. The RAM
+arrays above 4,096 bits are the kit's ``fakeram7`` and ``fakeregfile`` macros,
+which enter the flow through ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``.
+
+What is laid out
+----------------
+
+The full-size agent is 376,597 cells after synthesis, far past the 40,000 at
+which a reduced layout is allowed. We lay out the 16-set build
+(``BuildSmall``: two rings, the exclusive grant, 16 sets, 16 MSHRs) whole,
+through the lint top ``tst_l2c_build``. It contains every unit and all of the
+control logic of the full size, and only the cache arrays are smaller. It is
+still 284,419 cells, because its tag arrays fall under the macro threshold
+and are built from flops (48,230 registers). Its data array is eight
+``fakeram7_64x256`` macros and its tag copies four ``fakeregfile_128x64``.
+We chose it over the full size because it is a quarter smaller and one run
+of the flow is easier to state than eight, one for each unit.
+
+Constraints
+-----------
+
+Every port but the clock has its own minimum and maximum delay, as the
+comments of the SDC explain, and ``stop_id_i`` is the one false path. The
+ring data output leaves straight from the data array's output register (see
+section Outbound queue of the microarchitecture) and is timed like every
+other output, with no exception.
+
+Setup is timed at the slow corner (``WC``, the kit's SS libraries) and hold
+at the fast corner (``BC``, FF). The macros have one Liberty view, which is
+read for both corners.
+
+The flow's settings
+-------------------
+
+``syn/config.mk`` keeps the flow's defaults apart from these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - setting
+     - value
+     - reason
+   * - ``CORE_UTILIZATION``
+     - 45
+     - the macros and 18,000 tie cells need room beside the logic
+   * - ``CORE_UTILIZATION`` of a unit
+     - 20 (``UNIT_UTILIZATION``)
+     - a unit's die is sized by its ports (the ring stop has 4,629 pins)
+   * - ``PLACE_PINS_ARGS``
+     - ``-min_distance 1 -min_distance_in_tracks``
+     - pins may take every track, for the same reason
+   * - ``MACRO_PLACE_HALO``
+     - 2 2
+     - the kit's recommendation for its macros
+   * - ``GDS_ALLOW_EMPTY``
+     - ``fake.*``
+     - the macros have no GDS
+   * - ``REMOVE_ABC_BUFFERS``
+     - 1
+     - the floorplan's setup repair is skipped, because the netlist is
+       already sized by synthesis
+   * - ``TNS_END_PERCENT``, ``SKIP_LAST_GASP``, ``SKIP_INCREMENTAL_REPAIR``
+     - 10, 1, 1
+     - setup repair is bounded, because the RTL misses the period at
+       synthesis and an unbounded repair runs for hours
+   * - ``HOLD_SLACK_MARGIN``
+     - 10 ps
+     - a little margin for the routed wires at the fast corner
+
+Two hooks are used. ``syn/data_pins_only.tcl`` turns the recovery and
+removal checks off in the floorplan and global placement steps, because the
+synchronized reset drives some 48,000 flops unbuffered until the resize step
+buffers it and would otherwise lead every repair. The checks are on again from
+the resize step on, and at sign-off. ``syn/layout_summary.tcl`` runs after the
+final report and writes ``6_layout_summary.rpt``: whether every net is
+routed, the cell area, the die size, and the worst setup and hold slack at
+each corner with the extracted parasitics.
+
+Running it
+----------
+
+``make pnr`` synthesizes the 16-set build into ``build/pnr/synth``, runs the
+flow in ``build/pnr/flow`` with ``NUM_CORES=4``, and prints the table of
+``syn/pnr_report.py``. The script reads the summary above and the router's
+DRC report, and fails if a section is missing. ``make pnr-unit UNIT=ring``
+does the same for one unit at full size (the names are those of
+``make lint``'s units) in ``build/pnr_ring``. ``make equiv`` proves the routed
+16-set netlist equal to its RTL, and ``make equiv UNIT=ring`` a unit's.
+``make gates`` runs a top-level test on the full-size netlist of
+``make synth``. None of these runs in CI.
+
+Results
+-------
+
+The pass criteria are: every net routed, no DRC violation from the router,
+and no negative setup slack at ``WC`` or hold slack at ``BC`` at 333 MHz.
+
+The 16-set build has not been laid out to the end. Both attempts ran on a
+machine shared with seven other jobs, at a load of 60 to 100 on 8 cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - attempt
+     - where it ended
+     - best figures
+   * - 1
+     - stopped by hand in the floorplan step after 6 minutes, because the
+       floorplan's setup repair was working on the reset's recovery checks at
+       -25,404 ps. The recovery hook and ``REMOVE_ABC_BUFFERS`` came from this.
+     - none
+   * - 2
+     - global placement (``3_3_place_gp``), ended by the kernel's
+       out-of-memory killer (signal 9) after 16 minutes in that step and 45
+       minutes in the flow, at a peak of 2.5 GB, when the machine ran out of
+       memory
+     - floorplan: die 350 x 350 um, cell area 54,100 um2 (40,527 um2 of
+       standard cells and 13,572 um2 of macros), utilization 45%. The
+       floorplan's timing (setup -52,320 ps, hold -49.6 ps) is before
+       placement and buffering and says nothing about the layout.
+
+To have the flow, its hooks and the table script tried end to end on a
+block that fits the machine's present load, one unit at full size is laid out
+as well. The ring stop (``tst_ring_stop``, 7,279 cells, worst slack -93 ps at
+synthesis) was chosen because it holds the ring inputs and outputs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - attempt
+     - where it ended
+   * - 1
+     - pin placement (``3_2_place_iop``): 4,629 pins found 1,980 places on a
+       196 um perimeter at 45% utilization. ``UNIT_UTILIZATION`` and
+       ``PLACE_PINS_ARGS`` came from this.
+   * - 2
+     - the end, GDS included, in 15 minutes of flow time (table below)
+
+Measured by ``make pnr-unit UNIT=ring`` (the table is the script's own):
+
+.. code-block:: text
+
+   | layout | routed | DRC | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | cell area (um2) | die (um) | runtime (min) | met |
+   | ------ | ------ | --- | ------------- | ------------ | ------------- | ------------ | --------------- | -------- | ------------- | --- |
+   | ring   | yes    | 0   | 125.1         | -143.0       | 549.4         | -106.8       | 1,480           | 72 x 72  | 15            | no  |
+
+Every net is routed, the router reports no violation and setup is met at
+both corners, but hold misses at both. The worst hold path runs from a ring
+data input (``ring_data_i[260]``) through its port buffer straight into a
+take register. Its arrival is the 30 ps minimum input delay plus about 30 ps,
+while the register's clock comes about 120 ps late through the clock tree
+and the 60 ps uncertainty is added. The input delays are taken from the ideal
+clock edge, so the neighbour's own clock tree is not counted, and hold repair
+left these paths. The SDC needs its port delays to follow the clock tree
+(the launching stop has a tree like ours) before hold can be judged; that is
+a change of constraints and has not been made.
+
+Equivalence
+-----------
+
+``make equiv`` writes a flat reference of the RTL with the synthesis tool,
+copies the routed netlist and the synthesis stages beside it, and runs the
+job of ``tools/eqcheck.yaml``. The job compares the two under
+``mode: replace``, with the tap, filler and decap cells left out, and with
+``golden_x: dont_care``, because the reference holds one constant x that
+synthesis was free to choose. Only exit 0 is a pass.
+
+With no routed 16-set netlist, the job has so far been run on synthesized
+netlists, which are the flow's input:
+
+.. list-table::
+   :header-rows: 1
+
+   * - netlist
+     - command
+     - result
+     - wall time
+   * - routed 16-set build
+     - ``make equiv``
+     - not run, no routed netlist
+     -
+   * - synthesized 16-set build (284,419 cells)
+     - the job of ``make equiv``, by hand
+     - exit 2 (no answer): the checker was ended by the out-of-memory killer
+       after 2,476 s of search
+     - 41 min 53 s
+   * - synthesized ring stop (7,279 cells)
+     - ``make equiv UNIT=ring EQUIV_NETLIST=build/pnr_ring/synth/tst_ring_stop.v``
+     - equivalent, exit 0 (the checker's own certificate was accepted)
+     - 3 min 46 s
+   * - routed ring stop
+     - ``make equiv UNIT=ring``
+     - equivalent, exit 0
+     - 30 s
+
+Gate-level simulation
+---------------------
+
+``make gates`` runs one test of the one-agent directed set (``read_miss`` by
+default, ``GATE_TEST`` picks another) on the full-size netlist of
+``make synth`` in the second simulator, with the kit's cell models and no
+timing. The bench in ``dv/gate/`` is the top-level testbench with a 16-stop
+ring in the default configuration and the agent at stop 0, because the
+netlist is built for that configuration only. ``dv/gate/tst_l2c.sv`` stands in
+for the RTL top around the netlist, and ``dv/gate/tst_gate_macros.sv`` holds
+behavioural models of the RAM macros, which the kit does not ship. A one-port
+model leaves its output unknown after a write, so the wrappers' hold of the
+last read word is exercised.
+
+The simulator starts every flop and RAM word unknown. From the first clock
+after ``rst_ni`` is released, the stand-in checks on every falling edge that
+the valids, readies, ``irq_o`` and the APB outputs are known, and reports an
+error otherwise. The eviction cover monitors of the testbench look inside the
+RTL and are left out of gate-level runs (``TST_GATE_LEVEL``).
+
+Measured by ``make gates`` on the netlist of ``make synth`` (376,597 cells),
+seed 1:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - result
+     - cycles checked after reset
+     - control outputs unknown
+     - wall time
+   * - ``read_miss``
+     - TEST PASSED
+     - 890
+     - none
+     - 49 s
+   * - ``hit_latency`` (8 cycles on all three hits)
+     - TEST PASSED
+     - 1,068
+     - none
+     - 53 s
+
+To see that the check can fail, a copy of the stand-in with a constant x among
+the watched outputs was run once by hand. The simulator reported the error on
+the first cycle after reset and exited 1.

@@ -58,6 +58,7 @@ is ASAP7.
 | `doc/microarchitecture.rst` | units, channels between them, timing contracts |
 | `doc/test_plan.rst` | testbench, tests, cover points, targets |
 | `doc/design_review.rst` | review findings, fixes and covering tests |
+| `doc/physical.rst` | layout, constraints, equivalence and gate-level runs |
 | `tools/README.rst` | which tool runs each step, and their versions |
 
 ## Building and testing
@@ -86,9 +87,12 @@ and the same options run in both simulators with 16 sets. Other targets:
 (the synthesis tool's checks for latches, loops and drivers, on all eight),
 `make mutants` (planted test bugs,
 `dv/mutants/mutants.tsv`), `make model` (the Murphi models, outside CI),
-`make synth` (full-size synthesis and timing at the slow corner). `.ci/run`
-runs lint, elab, test and mutants. The tools behind each target are listed in
-`tools/README.rst`.
+`make synth` (full-size synthesis and timing at the slow corner), `make pnr`
+(synthesis and layout of the 16-set build, then the table of its reports),
+`make equiv` (the routed netlist against its RTL) and `make gates` (a
+top-level test on the full-size netlist from `make synth`). The last three
+are release checks and stay out of CI. `.ci/run` runs lint, elab, test and
+mutants. The tools behind each target are listed in `tools/README.rst`.
 
 ## Measured results
 
@@ -111,6 +115,20 @@ requirements'.
 | 14 agents store to one line, last store done | 400 cycles | 282 cycles, zero retries | `full_ring/all_writers`, `full_ring_small/all_writers` |
 | protocol models, every property | pass | pass, 171,160 and 324,402 states | `make model` |
 | full-size synthesis at the slow corner, 333 MHz | slack >= 0 | worst slack -621 ps, total negative slack -6,199 ns, 376,597 cells, 62,402 registers (missed) | `make synth` |
+| layout of the 16-set build (284,419 cells): routed, no router DRC, no negative setup slack at WC or hold slack at BC, 333 MHz | pass | not reached: two attempts, the second ended by the machine's out-of-memory killer in global placement (`doc/physical.rst`) | `make pnr` |
+| layout of the ring stop at full size (7,279 cells), same criteria | pass | routed, 0 DRC, setup +125.1 ps at WC and +549.4 ps at BC, hold -143.0 ps at WC and -106.8 ps at BC (missed), 1,480 um2 on a 72 x 72 um die | `make pnr-unit UNIT=ring` |
+| equivalence of the routed 16-set netlist to its RTL | exit 0 | not run, no routed netlist; the synthesized 16-set netlist gave exit 2 (no answer) after 42 minutes, ended by the out-of-memory killer | `make equiv` |
+| equivalence of the routed ring stop to its RTL | exit 0 | exit 0 (equivalent), 30 s | `make equiv UNIT=ring` |
+| equivalence of the synthesized ring stop to its RTL | exit 0 | exit 0 (equivalent), 3 min 46 s | `make equiv UNIT=ring EQUIV_NETLIST=build/pnr_ring/synth/tst_ring_stop.v` |
+| full-size netlist, one top-level test from X (`read_miss`, `hit_latency`) | TEST PASSED, every control output known after reset | both passed, control outputs known on all 890 and 1,068 cycles after reset, hit latency 8 cycles | `make gates` |
+
+The layout table printed by `syn/pnr_report.py` at the end of
+`make pnr-unit UNIT=ring` (`make pnr` has not yet produced one for the 16-set
+build):
+
+| layout | routed | DRC | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | cell area (um2) | die (um) | runtime (min) | met |
+| ------ | ------ | --- | ------------- | ------------ | ------------- | ------------ | --------------- | -------- | ------------- | --- |
+| ring   | yes    | 0   | 125.1         | -143.0       | 549.4         | -106.8       | 1,480           | 72 x 72  | 15            | no  |
 
 ## Known issues
 
@@ -126,8 +144,16 @@ and reports them without failing.
   arbitration (46 logic levels). Reading a pushed line one cycle after it
   enters the window would cut it at the cost of about a cycle per data
   hand-on. Next come the issue window's stage 0 and 1 checks into the slot
-  pick (about -570 ps) and the MSHR entry's hand-on decision. Place and route
-  (`make pnr`) is not built.
+  pick (about -570 ps) and the MSHR entry's hand-on decision.
+- The layout of the 16-set build (`make pnr`) has not reached the end: the
+  second attempt was ended by the out-of-memory killer in global placement
+  on the shared machine. With no routed netlist, its equivalence check
+  (`make equiv`) has not run either. See `doc/physical.rst`.
+- The routed ring stop misses hold by 143 ps at WC and 107 ps at BC on paths
+  from the ring inputs straight into take registers: the ports' minimum
+  input delays count from the ideal clock edge while the registers' clock
+  arrives about 120 ps late through the tree. The SDC's port delays must
+  follow the clock tree before hold at the ports can be judged.
 - While the L1 holds `core_rsp_ready` low, a probe that must wait for the held
   response blocks every later probe, so other agents' snoops that need this
   L1 wait for it (`rsp_backpressure_snoop` in the four small builds,
