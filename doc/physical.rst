@@ -142,7 +142,9 @@ synthesis) was chosen because it holds the ring inputs and outputs.
    * - 2
      - the end, GDS included, in 15 minutes of flow time (table below)
 
-Measured by ``make pnr-unit UNIT=ring`` (the table is the script's own):
+Measured with the commands of ``make pnr-unit UNIT=ring``, run one at a time
+(synthesis, the flow, the script) while the target was being written. The
+table is the script's own:
 
 .. code-block:: text
 

@@ -122,9 +122,9 @@ requirements'.
 | equivalence of the synthesized ring stop to its RTL | exit 0 | exit 0 (equivalent), 3 min 46 s | `make equiv UNIT=ring EQUIV_NETLIST=build/pnr_ring/synth/tst_ring_stop.v` |
 | full-size netlist, one top-level test from X (`read_miss`, `hit_latency`) | TEST PASSED, every control output known after reset | both passed, control outputs known on all 890 and 1,068 cycles after reset, hit latency 8 cycles | `make gates` |
 
-The layout table printed by `syn/pnr_report.py` at the end of
-`make pnr-unit UNIT=ring` (`make pnr` has not yet produced one for the 16-set
-build):
+The layout table printed by `syn/pnr_report.py` for the ring stop, with the
+commands of `make pnr-unit UNIT=ring` run one at a time (`make pnr` has not
+yet produced one for the 16-set build):
 
 | layout | routed | DRC | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | cell area (um2) | die (um) | runtime (min) | met |
 | ------ | ------ | --- | ------------- | ------------ | ------------- | ------------ | --------------- | -------- | ------------- | --- |
