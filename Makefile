@@ -4,6 +4,7 @@ SHELL := bash
 .SHELLFLAGS := -o pipefail -c
 BUILD := build
 JOBS ?= $(shell nproc)
+SYNTH_THREADS ?= 4
 
 include tools/tools.mk
 include syn/asap7.mk
@@ -69,7 +70,7 @@ VERILATOR_ERROR_RE := ^(\[[^]]*\] )?%(Error|Fatal)
 VERILATOR_SIM := verilator "$(VERILATOR_COMPILE)" "$(VERILATOR_RUN)" "$(VERILATOR_ERROR_RE)"
 TEST_SIMS := --sim $(VERILATOR_SIM) --sim $(SIM_NAME) "$(SIM_COMPILE)" "$(SIM_RUN)" "$(SIM_ERROR_RE)"
 
-.PHONY: all lint elab test regress coverage model synth mutants mutants-draw versions clean FORCE
+.PHONY: all lint elab test regress coverage model synth pnr pnr-unit equiv gates mutants mutants-draw versions clean FORCE
 
 all: lint elab test
 
@@ -159,16 +160,98 @@ coverage:
 model:
 	$(MAKE) -C model
 
-# Full size by default; SYNTH_TOP and SYNTH_FILES pick another top and file list
+# Full size by default; SYNTH_TOP, SYNTH_FILES and SYNTH_DEFINES pick another
+# top, file list and build, SYNTH_DIR the output folder
 SYNTH_TOP ?= tst_l2c
 SYNTH_FILES ?= $(TOP_LIST)
+SYNTH_DEFINES ?=
+SYNTH_DIR ?= $(BUILD)/synth
 
 synth:
-	@mkdir -p $(BUILD)/synth
-	SYNTH_TOP=$(SYNTH_TOP) SYNTH_FILE_LIST=$(SYNTH_FILES) SYNTH_SDC=syn/tst_l2c.sdc SYNTH_OUT=$(BUILD)/synth \
-	SYNTH_LIBS="$(SLOW_CELL_LIBS) $(MACRO_LIBS)" SYNTH_DONT_USE="$(DONT_USE_CELLS)" SYNTH_THREADS=$(JOBS) \
-	  $(SYNTH_TOOL) > $(BUILD)/synth/synth.log 2>&1 || (tail -20 $(BUILD)/synth/synth.log; exit 1)
-	@$(call synth_summary,$(BUILD)/synth/results.txt) | tee $(BUILD)/synth/summary.txt
+	@mkdir -p $(SYNTH_DIR)
+	SYNTH_TOP=$(SYNTH_TOP) SYNTH_FILE_LIST=$(SYNTH_FILES) SYNTH_DEFINES="$(SYNTH_DEFINES)" SYNTH_SDC=syn/tst_l2c.sdc \
+	SYNTH_OUT=$(SYNTH_DIR) SYNTH_LIBS="$(SLOW_CELL_LIBS) $(MACRO_LIBS)" SYNTH_DONT_USE="$(DONT_USE_CELLS)" \
+	SYNTH_THREADS=$(SYNTH_THREADS) $(SYNTH_TOOL) > $(SYNTH_DIR)/synth.log 2>&1 || (tail -20 $(SYNTH_DIR)/synth.log; exit 1)
+	@$(call synth_summary,$(SYNTH_DIR)/results.txt) | tee $(SYNTH_DIR)/summary.txt
+
+# Layout of the 16-set build: synthesis, the flow from syn/config.mk in its
+# own folder, then the table of the flow's reports. PNR_CORES is kept low
+# because the machine is shared.
+PNR_DIR := $(BUILD)/pnr
+PNR_TOP := tst_l2c_build
+PNR_BUILD := BuildSmall
+PNR_CORES ?= 4
+PNR_NETLIST := $(PNR_DIR)/synth/$(PNR_TOP).v
+PNR_RESULTS := $(PNR_DIR)/flow/results/asap7/tst_l2c_small/base
+
+pnr:
+	@mkdir -p $(PNR_DIR)/flow
+	@{ cat $(TOP_LIST); echo lint/tst_l2c_builds_pkg.sv; echo lint/tst_l2c_build.sv; } > $(PNR_DIR)/files.f
+	$(MAKE) --no-print-directory synth SYNTH_TOP=$(PNR_TOP) SYNTH_FILES=$(PNR_DIR)/files.f \
+	  SYNTH_DEFINES=TST_L2C_BUILD=$(PNR_BUILD) SYNTH_DIR=$(PNR_DIR)/synth
+	cd $(PNR_DIR)/flow && $(call pnr_flow,$(CURDIR)/syn/config.mk,$(PNR_CORES)) \
+	  SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_NETLIST) > flow.log 2>&1 || (tail -30 flow.log; exit 1)
+	python3 syn/pnr_report.py $(PNR_DIR)/flow:tst_l2c_small | tee $(PNR_DIR)/table.txt
+
+# One unit at full size, in its own folder: make pnr-unit UNIT=ring
+UNIT ?=
+UNIT_DIR := $(BUILD)/pnr_$(UNIT)
+# Low, because a unit's die is sized by its ports rather than its cells
+UNIT_UTILIZATION ?= 20
+
+pnr-unit:
+	@test -n "$(unit_top.$(UNIT))" || { echo "UNIT must name one of: $(UNITS)"; exit 1; }
+	@mkdir -p $(UNIT_DIR)/flow
+	@printf '%s\n' $(PKG) $(LIB) $(call unit_files,$(UNIT)) > $(UNIT_DIR)/files.f
+	$(MAKE) --no-print-directory synth SYNTH_TOP=$(unit_top.$(UNIT)) SYNTH_FILES=$(UNIT_DIR)/files.f \
+	  SYNTH_DIR=$(UNIT_DIR)/synth
+	cd $(UNIT_DIR)/flow && $(call pnr_flow,$(CURDIR)/syn/config.mk,$(PNR_CORES)) DESIGN_NAME=$(unit_top.$(UNIT)) \
+	  DESIGN_NICKNAME=$(UNIT) CORE_UTILIZATION=$(UNIT_UTILIZATION) SYNTH_NETLIST_FILES=$(CURDIR)/$(UNIT_DIR)/synth/$(unit_top.$(UNIT)).v \
+	  > flow.log 2>&1 || (tail -30 flow.log; exit 1)
+	python3 syn/pnr_report.py $(UNIT_DIR)/flow:$(UNIT) | tee $(UNIT_DIR)/table.txt
+
+# Equivalence of a routed netlist to its RTL, with the synthesis stages as
+# hints: the 16-set build, or the unit of UNIT
+ifeq ($(UNIT),)
+EQUIV_TOP := $(PNR_TOP)
+EQUIV_FROM := $(PNR_DIR)
+EQUIV_DEFINES := SYNTHESIS TST_L2C_BUILD=$(PNR_BUILD)
+EQUIV_NETLIST := $(PNR_RESULTS)/6_final.v
+else
+EQUIV_TOP := $(unit_top.$(UNIT))
+EQUIV_FROM := $(UNIT_DIR)
+EQUIV_DEFINES := SYNTHESIS
+EQUIV_NETLIST := $(UNIT_DIR)/flow/results/asap7/$(UNIT)/base/6_final.v
+endif
+EQUIV_DIR := $(BUILD)/equiv$(if $(UNIT),_$(UNIT))
+
+equiv:
+	@test -f $(EQUIV_NETLIST) || { echo "no routed netlist $(EQUIV_NETLIST), run the layout first"; exit 1; }
+	@rm -rf $(EQUIV_DIR); mkdir -p $(EQUIV_DIR)/in
+	$(call equiv_reference,$(EQUIV_TOP),$(EQUIV_DEFINES),$(SLOW_CELL_LIBS) $(MACRO_LIBS), \
+	  $(EQUIV_DIR)/in/ref.v,$$(cat $(EQUIV_FROM)/files.f)) > $(EQUIV_DIR)/ref.log 2>&1 || (tail -20 $(EQUIV_DIR)/ref.log; exit 1)
+	cp $(EQUIV_NETLIST) $(EQUIV_DIR)/in/netlist.v
+	cp -r $(EQUIV_FROM)/synth/stages $(EQUIV_DIR)/in/stages
+	sed -e 's|@TOP@|$(EQUIV_TOP)|' -e "s|@LIBS@|$$(printf "'%s', " $(SLOW_CELL_LIBS) $(MACRO_LIBS) | sed 's/, $$//')|" \
+	  $(EQUIV_JOB) > $(EQUIV_DIR)/job.yaml
+	cd $(EQUIV_DIR) && $(EQUIV_CHECK) job.yaml > run.log 2>&1; status=$$?; tail -5 run.log; \
+	  echo "equivalence exit $$status"; exit $$status
+
+# Gate-level run of the full-size netlist from make synth: one top-level test,
+# with every control output checked for unknowns after a reset from X
+GATE_DIR := $(BUILD)/gates
+GATE_TEST ?= read_miss
+GATE_MODELS := $(sort $(wildcard $(ASAP7_PLATFORM)/verilog/stdcell/*RVT*.v)) $(ASAP7_PLATFORM)/verilog/stdcell/empty.v
+
+gates:
+	@test -f $(BUILD)/synth/tst_l2c.v || { echo "no full-size netlist, run make synth first"; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	sed 's/^module tst_l2c\b/module tst_l2c_netlist/' $(BUILD)/synth/tst_l2c.v > $(GATE_DIR)/tst_l2c_netlist.v
+	{ cat dv/gate/files.f; echo $(GATE_DIR)/tst_l2c_netlist.v; printf '%s\n' $(GATE_MODELS); } > $(GATE_DIR)/files.f
+	$(call gate_sim,$(GATE_DIR)/files.f,1,+test=$(GATE_TEST) +seed=1) > $(GATE_DIR)/$(GATE_TEST).log 2>&1; \
+	  status=$$?; grep -E '^X CHECK|TEST (PASSED|FAILED)' $(GATE_DIR)/$(GATE_TEST).log; \
+	  grep -q 'TEST PASSED' $(GATE_DIR)/$(GATE_TEST).log && ! grep -qE '$(SIM_ERROR_RE)' $(GATE_DIR)/$(GATE_TEST).log \
+	  && grep -q 'unknown on 0$$' $(GATE_DIR)/$(GATE_TEST).log && [ $$status -eq 0 ]
 
 # Mutants run for the units whose tests passed in the last make test, or for
 # the units named in MUTANT_UNITS. Each mutant builds its own model to run one
