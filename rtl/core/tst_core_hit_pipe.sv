@@ -778,6 +778,23 @@ module tst_core_hit_pipe #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       victim_valid_o |-> (victim_o.state.tokens != 0))
   else $error("victim without tokens");
+
+  // No victim entry may live beside a snoop probe of its line, because the
+  // probe service finds the way's hand-over only through the entry
+  logic victim_ring;
+  queued_group_t victim_group;
+  logic victim_in_probe;
+  logic victim_probed;
+  assign victim_ring = line_ring(CFG, victim_o.addr);
+  assign victim_group = queued_group(victim_o.addr);
+  assign victim_in_probe = line_in_probe(probe_lines_i, victim_o.addr);
+  assign victim_probed = probing_i[victim_ring][victim_group] || victim_in_probe;
+
+  a_victim_not_probed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (victim_valid_o && victim_ready_i) |-> !victim_probed)
+  else $error("victim %h handed over while a probe of it is queued", victim_o.addr);
+
   a_no_commit_on_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit |-> !line_busy(busy_i, s3_addr))
   else $error("commit on a line in the snoop pipeline");

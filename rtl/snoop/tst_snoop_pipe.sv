@@ -510,6 +510,21 @@ module tst_snoop_pipe #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) s1_valid |-> $onehot0(way_hit))
   else $error("tst_snoop_pipe: line %h hits two ways", s1_addr);
 
+  // A probe comes only with a tag answer, and the tags hold no tokens of a
+  // line that a victim entry holds
+  logic [Victims-1:0] victim_line;
+
+  always_comb begin
+    for (int i = 0; i < Victims; i++) begin
+      victim_line[i] = victim_view_i[i].valid && (victim_view_i[i].addr == s1_addr);
+    end
+  end
+
+  a_probe_not_victim :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    push_valid_o && push_o.probe |-> victim_line == '0)
+  else $error("tst_snoop_pipe: probe of line %h decided while a victim entry holds it", s1_addr);
+
   a_one_victim_per_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s1_valid |-> $onehot0(victim_hit))
   else $error("tst_snoop_pipe: line %h in two victim entries", s1_addr);

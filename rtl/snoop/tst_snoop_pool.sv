@@ -621,6 +621,14 @@ module tst_snoop_pool #(
       !victim_view_i[rd_check.idx].prepared)
   else $error("tst_snoop_pool: array read of line %h after its way was captured", data_rd_o.addr);
 
+  // Only answers without P read an array way that a victim entry can take
+  // over, so a moved read has no dirty bit to take from the entry
+  a_moved_read_without_prio :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    data_rd_o.valid && rd_moved.valid |-> !rd_desc.desc.prio)
+  else
+    $error("tst_snoop_pool: answer with P for line %h moved to the victim buffer", data_rd_o.addr);
+
   a_moved_line_captured :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     data_rd_o.valid && rd_moved.valid |-> victim_view_i[rd_moved.idx].state.prio)
