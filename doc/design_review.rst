@@ -447,3 +447,43 @@ Rows marked open are listed in the README's known issues.
        retire in issue order, and per-line order kept at issue.
      - ``four_agents/rsp_backpressure_snoop`` in the four small builds,
        ``dv/unit/core_port`` ``probe_past_held`` (known issues)
+   * - F30
+     - Found by reading. A victim entry on the COLLECT route is freed once its
+       COLLECT's hand-on leaves, and the probe service marks a snoop's probe
+       stale only while a victim entry holds the probe's line and way. If a
+       snoop answered the line with tokens only and its invalidation still
+       waited in the outbound queue, the entry could be freed first and the
+       probe's L1-bit write could land on a new line in the way.
+     - not reachable
+     - No logic change. A probe comes only
+       with an answer from the tags, and while a victim entry holds a line the
+       tags hold none of its tokens. The entry answers every request until it
+       sends, the COLLECT records them after that, and the hit pipeline
+       replays any miss of the line while the entry is allocated. The other
+       order is closed too: a miss hands over no victim while a snoop's probe
+       of the victim's line is counted in its outbound queue's group bits or
+       held by the probe service. Our own GETM cannot bring the line back into
+       the way before the probe either, because it needs the token that the
+       waiting answer carries, and that answer leaves only after the probe.
+       Two assertions now state both halves (``a_probe_not_victim`` in the
+       snoop pipeline, ``a_victim_not_probed`` in the hit pipeline).
+     - ``victim_token_probe`` in the four small and three full-size option
+       builds
+   * - F31
+     - Found by reading. A snoop answer that reads the array after its way was
+       handed to a victim entry reads the victim buffer instead, and keeps the
+       dirty bit it was decided with. Only a message read as ``SRC_VICTIM``
+       takes the entry's dirty bit, which the L1's answer to the
+       back-invalidation may have set, so such a moved read could leave clean
+       with dirty data and memory would keep the old line.
+     - not reachable
+     - No logic change. Only a message
+       with P carries a dirty bit, and every message with P that reads the
+       array leaves its way with P and no tokens until it has left. The core
+       never picks such a way as a victim. The reads that are moved belong to
+       copies for a GETS and to reads-only hand-ons, which carry no P, and
+       the victim buffer holds the line as the L1 last wrote it. The entry's
+       own message then takes its dirty bit. The assertion
+       ``a_moved_read_without_prio`` in the issue window states the rule.
+     - ``victim_moved_read`` in the four small and three full-size option
+       builds

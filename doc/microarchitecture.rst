@@ -288,11 +288,24 @@ writes as well as those taken in the cycle after such a fill. Evictions keep
 the tag and are not watched, because the back-invalidation's own write must
 still reach the evicted way. An MSHR's own probe writes no tag, since its way
 may still hold the victim and the MSHR carries the answer into its fill. A
-snoop engine's probe can wait in its outbound queue, before it is offered,
-while its way is handed to the evict unit and refilled. The probe service
-therefore also marks a snoop probe stale when a victim entry holds its line and
-way in the cycle the probe is taken. An entry that sends a victim message is
-still there then, because that message leaves after the snoop's answer.
+snoop engine's probe can wait in its outbound queue, before it is offered, and
+its way must not be handed to the evict unit and refilled meanwhile. The hit
+pipeline therefore hands over no victim while a snoop's probe of its line is
+queued or held by the probe service, and while a victim entry holds a line the
+tags hold none of its tokens, so no probe of the line is decided then.
+Assertions in the hit pipeline and the snoop pipeline check both rules, which
+keep every victim entry, on the return route or the COLLECT route, apart from
+snoop probes of its line. As a second guard, the probe service also marks a
+snoop probe stale when a victim entry holds its line and way in the cycle the
+probe is taken.
+
+A snoop answer that reads the array can find its way handed to a victim entry
+before the read, and the issue window then reads the victim buffer once the
+entry is prepared. Only copies for a GETS and reads-only hand-ons are moved
+this way. An answer with P leaves its way with P and no tokens until it has
+left, and the core never picks such a way as a victim. A moved read therefore
+carries no dirty bit, and the entry's own message takes the entry's dirty bit
+when it leaves.
 
 A read result is the RAM word with the writes it did not see laid over it,
 oldest first: the writes that landed in the cycle of the read, the registered

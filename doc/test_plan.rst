@@ -480,6 +480,26 @@ Four agents (``dv/top/four_agents``)
        eviction delay and the access offset over 48 rounds.
      - Both eviction-offer cover points of the return path are hit and every
        value is the latest.
+   * - ``victim_token_probe``
+     - Stop 0 holds one token and a shared copy of a line. With every probe
+       channel stopped behind fourteen downgrades, stop 1 writes the line and
+       stop 0 writes it 0 to 84 cycles later. Then stop 3 reads it and stop
+       0 evicts it on the COLLECT route. Also in the three full-size option
+       builds.
+     - Where stop 0 answered with its token first, its GETM and COLLECT leave
+       only after the L1 answers the invalidation, the line ends at memory,
+       and at least one round is of that kind. Stop 4 then loads the latest
+       store.
+   * - ``victim_moved_read``
+     - Stop 0 holds a written line with P and all tokens. Stop 1 reads it and
+       stop 0 evicts it 0 to 44 cycles later. In 12 rounds memory stop 5
+       holds stop 0's data slots full and two reads of other lines take the
+       line buffers, and in 16 rounds the L1 keeps the line written, so the
+       copy waits for a dirty downgrade. Also in the three full-size option
+       builds.
+     - The holdings match the order seen on the ring, the line reaches
+       memory with the store, stop 4's load sees it, and at least one round
+       moves the copy's array read to the victim buffer.
    * - ``err_token_count``, ``err_data_no_tokens``
      - Token messages with count 0, 17 to 31, and 16 with P, data messages
        with count 0 (P clear or set, clean or dirty) and 17 to 31, each sent

@@ -139,11 +139,6 @@ and reports them without failing.
 - The `ERR_MERGE_OVERFLOW` case of a snoop answer that would gather more
   than 16 tokens from the tags, a victim entry and returns is tested only by
   the snoop engine's bench.
-- Found by reading and not analysed: a victim entry that takes the COLLECT
-  route might be freed before a snoop's probe of its line is taken, when that
-  snoop's answer carries tokens only; and a data read moved to the victim
-  buffer does not take the victim entry's dirty bit, which could send dirty
-  data marked clean. No test has shown either.
 - The hold on local requests behind queued data works on 32 line groups, so a
   request can wait behind another line's data message; the wait has no
   stated bound.
