@@ -476,7 +476,7 @@ module tst_tb_l1 #(
         probe_entry_t probe;
         probe.addr = probe_i.addr;
         probe.kind = probe_i.kind;
-        probe.ready_at = now;
+        probe.ready_at = now + 64'(probe_hold_cycles[stop]);
         if (!fixed_timing && knob_probe_delay != 0 && env::chance(knob_probe_delay))
           probe.ready_at += 64'(env::urange(probe_delay_max + 1));
         probe_q.push_back(probe);

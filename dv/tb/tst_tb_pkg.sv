@@ -218,6 +218,9 @@ package tst_tb_pkg;
   bit fixed_timing;
   bit trace_l1;
 
+  // Cycles each L1 waits before it answers a probe, in either timing mode
+  int unsigned probe_hold_cycles[MaxStops];
+
   // L1s that keep core_rsp_ready low, whatever the other knobs say
   bit [MaxStops-1:0] rsp_hold;
 
