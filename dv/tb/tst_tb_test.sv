@@ -3104,5 +3104,6 @@ module tst_tb_test #(
   `include "tst_tb_tests_evict.svh"
   `include "tst_tb_tests_errors.svh"
   `include "tst_tb_tests_probe.svh"
+  `include "tst_tb_tests_spec.svh"
 
 endmodule
