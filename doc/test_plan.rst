@@ -50,7 +50,7 @@ team's simulator. Its parts live in ``dv/tb/``.
    data, and sends no request for a line until the last beat of its writeback
    has been accepted. Every store writes a value unique to that store. Random
    backpressure can be set on every L1 channel, probe answers can be delayed
-   at random, and a fixed-timing mode stores in the cycle after the last beat
+   at random or held for a fixed number of cycles, and a fixed-timing mode stores in the cycle after the last beat
    and answers a probe in the next cycle. It logs every probe answer for the
    latency measurements.
 
@@ -512,6 +512,36 @@ Four agents (``dv/top/four_agents``)
        ``last``, a second beat without ``last`` or of another line.
      - ``ERR_L1_PROTOCOL`` with the address the interface page gives, and
        the line is usable after its next store.
+   * - ``spec_collect_token_snoop_0`` to ``_3``
+     - Stop 0 holds P and 15 tokens with a shared L1 copy, stop 3 one token.
+       A set fill evicts the line on the COLLECT route, and at 21 offsets
+       stop 4 reads or writes it or stop 3 evicts its own copy, while both
+       L1s answer probes at once, 6 or 20 cycles late, or after a random
+       delay (one test each), so the back-invalidation and stop 3's token
+       answers wait.
+     - Stop 0 keeps nothing, a request that meets the outstanding COLLECT
+       ends with all 16 tokens and P, a write leaves stop 4 the writer, two
+       evictions leave the line at home, and both a request meeting a
+       COLLECT and stop 3's token answer to it occur.
+   * - ``spec_victim_dirty_read_0`` to ``_3``
+     - Stop 0 holds a written line with all 16 tokens, stores again (its L1
+       keeping the line, or writing it back at once) and evicts it 0 or 8
+       cycles later, while stop 4 or 1 reads or writes it 6 cycles before to
+       14 cycles after the eviction. The line is then sent home and a third
+       agent loads it.
+     - No agent sends a data message with P clean while a store has not
+       reached memory, memory answers the last load with all 16 tokens, and
+       the load sees the latest store.
+   * - ``spec_err_three_kinds``
+     - The memory stops place a count out of range, P on the token subring
+       and P at its fdest so that they reach one stop within two cycles, on
+       both subrings in all eight arrangements, with two counts in one
+       cycle, and in two-ring builds with P at its fdest arriving over the
+       other ring as well. ``ERR_MASK`` varies between cases.
+     - ``ERR_STATUS`` reads every kind at that stop and nothing elsewhere,
+       ``ERR_CAPTURE`` and the address registers hold the error the rule for
+       errors found in one cycle picks (interface chapter, section
+       Registers), and ``irq_o`` follows the mask.
 
 Every error test checks ``ERR_STATUS`` at the recording stop and at no other,
 ``ERR_CAPTURE``, ``ERR_ADDR_LO`` and ``ERR_ADDR_HI``, ``irq_o`` under

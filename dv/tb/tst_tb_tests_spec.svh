@@ -108,8 +108,9 @@
   // Stop 0 stores a line and keeps its L1 copy, and stop 3 reads it, so stop 0
   // holds P and 15 tokens with a shared copy in its L1 and stop 3 one token
   // with a copy in its own. A load of an eighth line of the set evicts the
-  // line on the COLLECT route, and stop 4 reads or writes it at 21 offsets
-  // after that load. Both L1s answer their probes late (+probe_setting: no
+  // line on the COLLECT route, and at 21 offsets after that load stop 4 reads
+  // or writes it, or stop 3 evicts its own copy, whose victim entry then
+  // answers the COLLECT with tokens only. Both L1s answer their probes late (+probe_setting: no
   // hold, 6 or 20 cycles, or a random delay), so the back-invalidation and
   // stop 3's token answer to the COLLECT or to the write wait. The offsets
   // span 20 cycles plus the hold, so that the request also falls after a
@@ -122,14 +123,17 @@
     int unsigned span = 20 + (setting == 1 ? 6 : setting >= 2 ? 20 : 0);
     int met = 0;
     int token_answers = 0;
+    int reader_answers = 0;
     int collects = 0;
     int skipped = 0;
     need_agents(4);
-    for (int unsigned round = 0; round < 2 * 21; round++) begin
-      int unsigned offset = (round / 2) * span / 20;
-      bit write = round % 2 != 0;
-      int unsigned ring = (round / 2) % CFG.RING_COUNT;
-      line_addr_t addr = env::line_at(ring, (round / 4) % 2, 800 + round);
+    for (int unsigned round = 0; round < 3 * 21; round++) begin
+      int unsigned offset = (round / 3) * span / 20;
+      bit write = round % 3 == 1;
+      bit reader_evicts = round % 3 == 2;
+      string kind_text = reader_evicts ? "stop 3 evicts" : write ? "write" : "read";
+      int unsigned ring = (round / 3) % CFG.RING_COUNT;
+      line_addr_t addr = env::line_at(ring, (round / 6) % 2, 800 + round);
       int unsigned home = home_stop(addr);
       result_t result;
       longint unsigned start;
@@ -146,6 +150,9 @@
       run(agent_at(reader), OP_LOAD, addr, result);
       for (int unsigned way = 1; way < CFG.WAYS; way++) begin
         void'(env::issue(agent_at(holder), OP_LOAD, env::same_set(addr, way)));
+        if (reader_evicts) begin
+          void'(env::issue(agent_at(reader), OP_LOAD, env::same_set(addr, CFG.WAYS + way)));
+        end
       end
       wait_all();
       quiesce();
@@ -159,12 +166,16 @@
         continue;
       end
 
-      // The eviction, then stop 4's request
+      // The eviction, then stop 4's request or stop 3's own eviction
       setting_text = spec_probe_delay(setting, int'(holder), int'(reader));
       start = now;
       void'(env::issue(agent_at(holder), OP_LOAD, env::same_set(addr, CFG.WAYS)));
       cycles(offset);
-      void'(env::issue(agent_at(asker), write ? OP_STORE : OP_LOAD, addr));
+      if (reader_evicts) begin
+        void'(env::issue(agent_at(reader), OP_LOAD, env::same_set(addr, 2 * CFG.WAYS)));
+      end else begin
+        void'(env::issue(agent_at(asker), write ? OP_STORE : OP_LOAD, addr));
+      end
       wait_all_for(addr);
       quiesce();
       spec_probe_plain();
@@ -177,6 +188,15 @@
       if (token_sends(reader, holder, addr, start) != 0 ||
           token_sends(reader, asker, addr, start) != 0) begin
         token_answers++;
+        if (reader_evicts) reader_answers++;
+      end
+
+      // With both copies evicted and nobody asking, the line ends at home
+      if (reader_evicts && (env::mon_hold(home, addr) != int'(TokensPerLine) ||
+                            !env::mon_prio(home, addr))) begin
+        env::fail($sformatf("collect token snoop, round %0d: memory stop %0d holds %0d tokens",
+                            round, home, env::mon_hold(home, addr)));
+        env::dump_events(addr);
       end
 
       // The evicted line is gone from stop 0 whatever the order
@@ -189,7 +209,8 @@
       // A request that met the outstanding COLLECT is recorded, and the
       // COLLECT sends everything to it on completion
       order = "request before the COLLECT or after it completed";
-      if (collect != 0 && asked != 0 && asked > collect && (finished == 0 || asked < finished)) begin
+      if (reader_evicts) order = "both evicted";
+      if (!reader_evicts && collect != 0 && asked != 0 && asked > collect && (finished == 0 || asked < finished)) begin
         order = "request met the outstanding COLLECT";
         met++;
         if (!env::mon_prio(asker, addr) || env::mon_hold(asker, addr) != int'(TokensPerLine)) begin
@@ -201,17 +222,20 @@
       end
       if (write) expect_writer(addr, asker, "collect token snoop");
       $display("collect token snoop, home %0d ring %0d, %s, offset %0d, %s: %s", home, ring,
-               setting_text, offset, write ? "write" : "read", order);
+               setting_text, offset, kind_text, order);
 
       // Stop 1 sees the latest store
       run(agent_at(loader), OP_LOAD, addr, result);
     end
     $display(
-        "collect token snoop, %s: %0d COLLECTs, %0d requests met one, %0d rounds with a token answer from stop 3, %0d not built",
-        spec_probe_text(setting), collects, met, token_answers, skipped);
+        "collect token snoop, %s: %0d COLLECTs, %0d requests met one, %0d rounds with a token answer from stop 3 (%0d with its own eviction), %0d not built",
+        spec_probe_text(setting), collects, met, token_answers, reader_answers, skipped);
     if (met == 0) env::fail("collect token snoop: no request met an outstanding COLLECT");
     if (collects == 0) env::fail("collect token snoop: no eviction took the COLLECT route");
     if (token_answers == 0) env::fail("collect token snoop: stop 3 never answered with tokens");
+    if (reader_answers == 0) begin
+      env::fail("collect token snoop: stop 3 never answered the COLLECT while evicting");
+    end
   endtask
 
   initial begin
