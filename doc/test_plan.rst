@@ -542,6 +542,13 @@ Four agents (``dv/top/four_agents``)
        ``ERR_CAPTURE`` and the address registers hold the error the rule for
        errors found in one cycle picks (interface chapter, section
        Registers), and ``irq_o`` follows the mask.
+   * - ``spec_hold_behind_stream``
+     - Stop 0 holds six lines of one line group, the memory stops fill every
+       data slot they can, stops 1, 3 and 4 read all six lines, and stop 0
+       reads a seventh line of the group 0 to 40 cycles later.
+     - Stop 0's GETS leaves at most 2N cycles after the last data answer of
+       its group that left before it (protocol chapter, Local order), and at
+       least one round holds it behind an answer. The wait is printed.
 
 Every error test checks ``ERR_STATUS`` at the recording stop and at no other,
 ``ERR_CAPTURE``, ``ERR_ADDR_LO`` and ``ERR_ADDR_HI``, ``irq_o`` under

@@ -622,3 +622,96 @@
       test_ran = 1'b1;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // A request held behind its line group's data answers
+  // ---------------------------------------------------------------------------
+  // Stop 0 holds six lines of one line group (line address bits 5 to 1) with
+  // all 16 tokens, and the memory stops fill every data slot they can. Stops
+  // 1, 3 and 4 read all six lines, so stop 0 queues 18 data answers that
+  // leave about one per revolution, and 0 to 40 cycles later stop 0 reads a
+  // seventh line of the group. Its GETS may wait behind the answers, but it
+  // must leave at most 2N cycles after the last answer of the group that left
+  // before it.
+  task automatic test_spec_hold_behind_stream();
+    int unsigned holder = 0;
+    int unsigned readers[3] = '{1, 3, 4};
+    int unsigned bound = 2 * Stops;
+    int unsigned held_rounds = 0;
+    int unsigned longest = 0;
+    need_agents(4);
+    for (int unsigned round = 0; round < 11; round++) begin
+      int unsigned offset = 4 * round;
+      int unsigned ring = round % CFG.RING_COUNT;
+      line_addr_t addr = env::line_at(ring, 0, 1200 + 8 * round);
+      line_addr_t lines[$];
+      result_t result;
+      int unsigned ticket;
+      longint unsigned sent;
+      longint unsigned last_data = 0;
+      int unsigned ahead = 0;
+      int unsigned waited;
+
+      // Stop 0 owns the six lines, written back to its L2
+      spec_restart();
+      for (int unsigned index = 1; index <= 6; index++) begin
+        lines.push_back(addr + line_addr_t'(64 * index));
+        void'(env::issue(agent_at(holder), OP_STORE, lines[index-1]));
+      end
+      wait_all();
+      foreach (lines[index]) void'(env::issue(agent_at(holder), OP_EVICT, lines[index]));
+      wait_all();
+      quiesce();
+
+      // The reads under full load, then stop 0's own read
+      filler_start(1'b1);
+      events.delete();
+      foreach (readers[reader]) begin
+        foreach (lines[index]) void'(env::issue(agent_at(readers[reader]), OP_LOAD, lines[index]));
+      end
+      cycles(offset);
+      ticket = env::issue(agent_at(holder), OP_LOAD, addr);
+      wait_all_for(addr);
+      filler_on = 1'b0;
+      quiesce();
+
+      // The wait behind the group's answers
+      sent = request_sent(holder, addr, REQ_GETS, 0);
+      if (sent == 0) begin
+        env::fail($sformatf("hold behind stream, offset %0d: stop 0 sent no GETS", offset));
+        continue;
+      end
+      foreach (events[index]) begin
+        if (events[index].kind == EV_DATA && events[index].stop == holder &&
+            events[index].ring == ring && events[index].addr[5:1] == addr[5:1] &&
+            events[index].cycle <= sent) begin
+          if (events[index].cycle > last_data) last_data = events[index].cycle;
+          if (events[index].cycle > results[ticket].accept_cycle) ahead++;
+        end
+      end
+      waited = int'(sent - results[ticket].accept_cycle);
+      if (ahead != 0) held_rounds++;
+      if (waited > longest) longest = waited;
+      $display(
+          "hold behind stream, ring %0d, offset %0d: GETS %0d cycles after acceptance, behind %0d answers of its group, %0d cycles after the last",
+          ring, offset, waited, ahead, last_data != 0 ? int'(sent - last_data) : -1);
+      if (last_data != 0 && sent - last_data > 64'(bound)) begin
+        env::fail($sformatf(
+                  "hold behind stream, offset %0d: GETS left %0d cycles after the group's last answer, bound %0d",
+                  offset, sent - last_data, bound));
+        env::dump_events(addr);
+      end
+    end
+    $display("hold behind stream: %0d rounds held behind the group's answers, longest wait %0d",
+             held_rounds, longest);
+    if (held_rounds == 0) env::fail("hold behind stream: no GETS left behind a data answer");
+  endtask
+
+  initial begin
+    wait (test_go);
+    if (test_name == "spec_hold_behind_stream") begin
+      test_matched = 1'b1;
+      test_spec_hold_behind_stream();
+      test_ran = 1'b1;
+    end
+  end
