@@ -632,7 +632,8 @@
   // leave about one per revolution, and 0 to 40 cycles later stop 0 reads a
   // seventh line of the group. Its GETS may wait behind the answers, but it
   // must leave at most 2N cycles after the last answer of the group that left
-  // before it.
+  // before it. Only answers that leave more than the hit latency after the
+  // read was accepted count, because the miss may not be ready before that.
   task automatic test_spec_hold_behind_stream();
     int unsigned holder = 0;
     int unsigned readers[3] = '{1, 3, 4};
@@ -686,7 +687,7 @@
             events[index].ring == ring && events[index].addr[5:1] == addr[5:1] &&
             events[index].cycle <= sent) begin
           if (events[index].cycle > last_data) last_data = events[index].cycle;
-          if (events[index].cycle > results[ticket].accept_cycle) ahead++;
+          if (events[index].cycle > results[ticket].accept_cycle + HitLatency) ahead++;
         end
       end
       waited = int'(sent - results[ticket].accept_cycle);
@@ -695,7 +696,7 @@
       $display(
           "hold behind stream, ring %0d, offset %0d: GETS %0d cycles after acceptance, behind %0d answers of its group, %0d cycles after the last",
           ring, offset, waited, ahead, last_data != 0 ? int'(sent - last_data) : -1);
-      if (last_data != 0 && sent - last_data > 64'(bound)) begin
+      if (ahead != 0 && sent - last_data > 64'(bound)) begin
         env::fail($sformatf(
                   "hold behind stream, offset %0d: GETS left %0d cycles after the group's last answer, bound %0d",
                   offset, sent - last_data, bound));
