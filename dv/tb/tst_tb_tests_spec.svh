@@ -1,5 +1,5 @@
   // ---------------------------------------------------------------------------
-  // Victim races and errors of one cycle, written from the specification
+  // Victim races, errors of one cycle and the hold behind queued data
   // ---------------------------------------------------------------------------
   localparam int unsigned ProbeSettings = 4;
 
@@ -430,7 +430,7 @@
       default: planned.tokens = variant % 2 == 0 ? TokensPerLine : 1 + variant % 16;
     endcase
     planned.addr = env::line_at(ring, spec_error_lines % 2, 6000 + 7 * spec_error_lines) |
-        (line_addr_t'(spec_error_lines % 4) << 32);
+        (line_addr_t'(2'(spec_error_lines)) << 32);
     spec_error_lines++;
     return planned;
   endfunction
