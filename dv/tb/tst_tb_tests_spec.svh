@@ -646,7 +646,6 @@
       int unsigned ring = round % CFG.RING_COUNT;
       line_addr_t addr = env::line_at(ring, 0, 1200 + 8 * round);
       line_addr_t lines[$];
-      result_t result;
       int unsigned ticket;
       longint unsigned sent;
       longint unsigned last_data = 0;
@@ -687,7 +686,7 @@
             events[index].ring == ring && events[index].addr[5:1] == addr[5:1] &&
             events[index].cycle <= sent) begin
           if (events[index].cycle > last_data) last_data = events[index].cycle;
-          if (events[index].cycle > results[ticket].accept_cycle + HitLatency) ahead++;
+          if (events[index].cycle > results[ticket].accept_cycle + 64'(HitLatency)) ahead++;
         end
       end
       waited = int'(sent - results[ticket].accept_cycle);
