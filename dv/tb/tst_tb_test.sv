@@ -3105,5 +3105,6 @@ module tst_tb_test #(
   `include "tst_tb_tests_errors.svh"
   `include "tst_tb_tests_probe.svh"
   `include "tst_tb_tests_victim.svh"
+  `include "tst_tb_tests_spec.svh"
 
 endmodule
