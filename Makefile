@@ -62,7 +62,7 @@ VERILATOR_ERROR_RE := ^(\[[^]]*\] )?%(Error|Fatal)
 VERILATOR_SIM := verilator "$(VERILATOR_COMPILE)" "$(VERILATOR_RUN)" "$(VERILATOR_ERROR_RE)"
 TEST_SIMS := --sim $(VERILATOR_SIM) --sim $(SIM_NAME) "$(SIM_COMPILE)" "$(SIM_RUN)" "$(SIM_ERROR_RE)"
 
-.PHONY: all lint elab test model synth mutants mutants-draw versions clean FORCE
+.PHONY: all lint elab test formal model synth mutants mutants-draw versions clean FORCE
 
 all: lint elab test
 
@@ -135,6 +135,30 @@ elab:
 
 test:
 	python3 dv/run_tests.py --jobs $(JOBS) $(TEST_SIMS) $(addprefix --only ,$(TEST_DIRS))
+
+# Formal proofs, one .sby file each under formal/. A proof passes when its prove
+# task passes and its cover task reaches every cover statement. Each solver
+# process may use 300 CPU seconds. The wall-clock limit is only a backstop,
+# because on a loaded machine the wall time says little. Yosys's abc can hang
+# on a long TMPDIR, so it gets /tmp.
+FORMAL_PROOFS := $(basename $(notdir $(wildcard formal/*.sby)))
+FORMAL_CPU_LIMIT := 300
+FORMAL_WALL_LIMIT := 1800
+
+$(BUILD)/formal/%.result: FORCE
+	@mkdir -p $(@D)
+	@result=pass; : > $(@D)/$*.log; \
+	for task in prove cover; do \
+	  start=$$SECONDS; \
+	  (ulimit -t $(FORMAL_CPU_LIMIT); TMPDIR=/tmp timeout $(FORMAL_WALL_LIMIT) \
+	    sby -f -d $(@D)/$*_$$task formal/$*.sby $$task) > $(@D)/$*_$$task.log 2>&1; \
+	  grep -q 'DONE (PASS, rc=0)' $(@D)/$*_$$task.log || result=fail; \
+	  grep -E 'summary|DONE' $(@D)/$*_$$task.log >> $(@D)/$*.log; \
+	  echo "$$task took $$((SECONDS - start)) s" >> $(@D)/$*.log; \
+	done; $(call record,formal/$*,$$result)
+
+formal:
+	$(call check_summary,formal,$(FORMAL_PROOFS))
 
 model:
 	$(MAKE) -C model

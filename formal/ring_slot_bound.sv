@@ -1,0 +1,117 @@
+// Home-slot reservation on a closed subring of Stops stops: a held offer is
+// placed within 2N-1 cycles once its stop is aligned
+module ring_slot_bound #(
+  parameter int unsigned Stops = 4
+) (
+  input logic               clk_i,
+  input logic               rst_ni,
+  input logic [Stops-1:0]   offer_i,
+  input logic [Stops-1:0]   reserve_i,
+  input logic [Stops-1:0]   remove_i
+);
+
+  import tst_pkg::*;
+
+  localparam int unsigned Bound = 2 * Stops - 1;
+
+  localparam tst_cfg_t Cfg = '{
+      NUM_STOPS: Stops,
+      MEM_STOP_ID: {4'd3, 4'd1},
+      RING_COUNT: 1,
+      EXCLUSIVE_GRANT: 1'b1,
+      SETS: 16,
+      WAYS: 2,
+      MSHRS: 2,
+      MERGES: 2,
+      VICTIMS: 2,
+      RETURN_ENTRIES: 2,
+      RSP_QUEUE_DEPTH: 4
+  };
+
+  // One link register per stop, holding the slot it drives. A message
+  // counts its hops so that it can be removed no later than its N-th stop.
+  typedef struct packed {
+    logic       valid;
+    logic       want;
+    logic       mark;
+    logic [2:0] hops;
+  } link_t;
+
+  link_t [Stops-1:0] link_q;
+  logic  [Stops-1:0] pending_q;
+  logic  [Stops-1:0] fire;
+  logic  [Stops-1:0] aligned;
+  logic  [3:0]       wait_q[Stops];
+
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+
+  always_comb begin
+    if (!started_q) assume (!rst_ni);
+    else assume (rst_ni);
+  end
+
+  for (genvar s = 0; s < Stops; s++) begin : g_stop
+    localparam int unsigned Upstream = (s + Stops - 1) % Stops;
+
+    link_t arriving;
+    logic  removed;
+    logic  free;
+    logic  pending;
+    logic  mark;
+    logic  want;
+
+    assign arriving = link_q[Upstream];
+    assign removed = arriving.valid && (remove_i[s] || 32'(arriving.hops) >= Stops);
+    assign free = !arriving.valid || removed;
+
+    // An offer stays up until it is placed
+    assign pending = pending_q[s] || offer_i[s];
+
+    tst_ring_slot #(
+      .CFG(Cfg)
+    ) u_slot (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .stop_id_i(stop_id_t'(s)),
+      .mark_i   (arriving.mark),
+      .want_i   (arriving.want),
+      .free_i   (free),
+      .pending_i(pending),
+      .allowed_i(1'b1),
+      .reserve_i(reserve_i[s]),
+      .fire_o   (fire[s]),
+      .mark_o   (mark),
+      .want_o   (want),
+      .aligned_o(aligned[s])
+    );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        link_q[s]    <= '0;
+        pending_q[s] <= 1'b0;
+        wait_q[s]    <= '0;
+      end else begin
+        link_q[s].valid <= fire[s] || !free;
+        link_q[s].want  <= want;
+        link_q[s].mark  <= mark;
+        link_q[s].hops  <= fire[s] ? 3'd1 : arriving.hops + 3'd1;
+        pending_q[s]    <= pending && !fire[s];
+        wait_q[s]       <= (pending && !fire[s] && aligned[s]) ? wait_q[s] + 4'd1 : '0;
+      end
+    end
+
+    always_comb begin
+      if (rst_ni) begin
+        assert (32'(wait_q[s]) <= Bound);
+      end
+    end
+  end
+
+  // The bound is met exactly at stop 2
+  always_comb begin
+    if (rst_ni) cover (32'(wait_q[2]) == Bound && fire[2]);
+  end
+
+endmodule
