@@ -622,6 +622,96 @@ module tst_evict #(
     else $error("victim %0d claimed in the cycle its COLLECT was injected", claim_i[r].idx);
   end
 
+  // Each victim takes exactly one entry, its tokens leave once (home, to a
+  // COLLECT when that is injected, or to a claiming snoop), and the entry frees
+  // only after that and after every message reading its line has released it.
+  // A claim of a handed entry leaves its COLLECT nothing to collect, so the
+  // claim's answer stands in for the hand-on as the reader.
+  logic [Entries-1:0] check_valid_q;
+  logic [Entries-1:0] check_owed_q;
+  logic [Entries-1:0] check_handed_q;
+  logic [Entries-1:0] check_claimed_q;
+  logic [Entries-1:0][1:0] check_readers_q;
+  logic check_take_q;
+  logic [Entries-1:0] check_rose;
+  logic [Entries-1:0] check_home;
+  logic [Entries-1:0] check_home_read;
+  logic [Entries-1:0] check_handed;
+  logic [Entries-1:0] check_claim;
+  logic [Entries-1:0] check_injected;
+  logic [Entries-1:0] check_released;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      check_rose[i] = view_o[i].valid && !check_valid_q[i];
+      check_home[i] = 1'b0;
+      check_home_read[i] = 1'b0;
+      check_claim[i] = 1'b0;
+      check_injected[i] = 1'b0;
+      check_released[i] = 1'b0;
+      for (int r = 0; r < MaxRings; r++) begin
+        if (out_valid_o[r] && out_ready_i[r] && out_o[r].victim == victim_idx_t'(i) &&
+            !check_claimed_q[i]) begin
+          check_home[i] = 1'b1;
+          check_home_read[i] = out_o[r].data_src == SRC_VICTIM;
+        end
+        check_claim[i] |= claim_i[r].valid && claim_i[r].idx == victim_idx_t'(i);
+        check_released[i] |= release_i[r].valid && release_i[r].idx == victim_idx_t'(i);
+        check_injected[i] |= req_inject_valid_i[r] && req_inject_ready_i[r] &&
+            req_inject_i[r].kind == REQ_COLLECT && req_inject_i[r].addr == view_o[i].addr;
+      end
+      check_handed[i] = collect_valid_o && collect_ready_i &&
+          collect_o.victim == victim_idx_t'(i) && !check_claimed_q[i];
+      check_injected[i] &= check_handed_q[i] && check_owed_q[i] && !check_claimed_q[i];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_valid_q <= '0;
+      check_owed_q <= '0;
+      check_handed_q <= '0;
+      check_claimed_q <= '0;
+      check_readers_q <= '0;
+      check_take_q <= 1'b0;
+    end else begin
+      check_take_q <= take;
+      for (int i = 0; i < Entries; i++) begin
+        check_valid_q[i] <= view_o[i].valid;
+        if (check_rose[i]) begin
+          check_owed_q[i] <= 1'b1;
+          check_handed_q[i] <= 1'b0;
+          check_claimed_q[i] <= 1'b0;
+          check_readers_q[i] <= '0;
+        end else begin
+          if (check_home[i] || check_injected[i] || check_claim[i]) check_owed_q[i] <= 1'b0;
+          if (check_handed[i]) check_handed_q[i] <= 1'b1;
+          if (check_claim[i]) check_claimed_q[i] <= 1'b1;
+          check_readers_q[i] <= check_readers_q[i] + 2'(check_home_read[i] || check_handed[i]) +
+              2'(check_claim[i] && !check_handed_q[i]) - 2'(check_released[i]);
+        end
+      end
+    end
+  end
+
+  a_one_entry_per_victim :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
+      check_rose
+  ) == 32'(check_take_q))
+  else $error("victim taken into %0d entries", $countones(check_rose));
+
+  for (genvar i = 0; i < Entries; i++) begin : g_entry_check
+    a_tokens_leave_once :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        check_home[i] || check_handed[i] |-> check_owed_q[i] && !check_handed_q[i])
+    else $error("victim %0d sent or handed twice", i);
+
+    a_free_when_done :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        check_valid_q[i] && !view_o[i].valid |-> !check_owed_q[i] && check_readers_q[i] == '0)
+    else $error("victim %0d freed with its tokens owed or its line still read", i);
+  end
+
   a_probe_order_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(fifo_ptr_t'(probe_tail_q - probe_head_q)) <= Entries)

@@ -744,6 +744,23 @@ module tst_mshr_entry #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     merge_i |-> 32'(accepted_q) < Merges && !view_q.full)
   else $error("tst_mshr_entry: merge into an entry that holds %0d requests", accepted_q);
+  // Single writer: the L1 is granted unique only with all 16 tokens and P
+  // here, and no token leaves while the L1 may still hold the line unique
+  a_unique_needs_all_tokens :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rsp_req_o && rsp_grant_o == GRANT_UNIQUE |-> tokens_q == AllTokens && prio_q)
+  else $error("tst_mshr_entry: unique grant with %0d tokens", tokens_q);
+
+  a_no_tokens_leave_unique :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_done_i && push_req_o && push_o.tokens != '0 |-> !l1_unique_q)
+  else $error("tst_mshr_entry: tokens handed on while the L1 may hold the line unique");
+
+  a_unique_kept_whole :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tag_req_o && tag_o.state.l1_unique |-> tag_o.state.tokens == AllTokens)
+  else $error("tst_mshr_entry: L1 left unique with %0d tokens in the tags", tag_o.state.tokens);
+
   a_no_answer_to_unique :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_done_i |-> !l1_unique_q)
   else $error("tst_mshr_entry: answer while the L1 may hold the line unique");

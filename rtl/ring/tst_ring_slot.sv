@@ -73,6 +73,16 @@ module tst_ring_slot #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) home && reserve_i |-> want_o)
   else $error("tst_ring_slot: home slot passed unreserved while the stop reserved it");
 
+  // The placement bound of 2N-1 cycles rests on these two steps at the home slot
+  a_home_slot_used :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    home && free_i && pending_i && allowed_i |-> fire_o)
+  else $error("tst_ring_slot: free home slot passed while a message waited");
+
+  a_home_slot_reserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) home && pending_i && !fire_o |-> want_o)
+  else $error("tst_ring_slot: home slot passed unreserved while a message waited");
+
   a_aligned_stays :
   assert property (@(posedge clk_i) disable iff (!rst_ni) aligned_q |=> aligned_q)
   else $error("tst_ring_slot: alignment lost");

@@ -696,6 +696,75 @@ module tst_ring_stop #(
                     || req_inject_ready_o || tok_inject_ready_o || data_inject_ready_o))
   else $error("tst_ring_stop: inactive stop acted");
 
+  // Every token or data message that arrives leaves in the next cycle, is
+  // taken or goes to the return buffer, and the tokens balance. A cycle that
+  // reports an error may remove a message, so it is checked for loss only.
+  logic [1:0] check_arrivals;
+  logic [7:0] check_tokens_in;
+  logic [7:0] check_tokens_ret;
+  logic       check_ret_q;
+  logic       check_tok_injected_q;
+  logic       check_data_injected_q;
+  logic [7:0] check_tokens_ret_q;
+  logic [2:0] check_outcomes;
+  logic [7:0] check_tokens_out;
+
+  function automatic logic [7:0] check_count(logic valid, tst_pkg::token_count_t tokens);
+    return valid ? 8'(tokens) : 8'd0;
+  endfunction
+
+  assign check_arrivals = 2'(ring_tok_i.valid) + 2'(ring_data_i.valid);
+  assign check_tokens_in = check_count(ring_tok_i.valid, ring_tok_i.tokens)
+                           + check_count(ring_data_i.valid, ring_data_i.tokens)
+                           + check_count(tok_inject_ready_o, tok_inject_i.tokens)
+                           + check_count(data_inject_ready_o, data_inject_i.tokens);
+  assign check_tokens_ret = check_count(ret_o.valid, ret_o.tokens);
+
+  always_ff @(posedge clk_i) begin
+    check_ret_q           <= ret_o.valid;
+    check_tok_injected_q  <= tok_inject_ready_o;
+    check_data_injected_q <= data_inject_ready_o;
+    check_tokens_ret_q    <= check_tokens_ret;
+  end
+
+  assign check_outcomes = 3'(ring_tok_o.valid && !check_tok_injected_q)
+                          + 3'(ring_data_o.valid && !check_data_injected_q)
+                          + 3'(take_tok_o.valid) + 3'(take_data_o.valid && !take_data_o.copy)
+                          + 3'(check_ret_q);
+  assign check_tokens_out = check_count(ring_tok_o.valid, ring_tok_o.tokens)
+                            + check_count(ring_data_o.valid, ring_data_o.tokens)
+                            + check_count(take_tok_o.valid, take_tok_o.tokens)
+                            + check_count(take_data_o.valid, take_data_o.tokens)
+                            + check_tokens_ret_q;
+
+  a_arrival_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !error_o.valid |=> check_outcomes == 3'($past(
+      check_arrivals
+  )))
+  else
+    $error("tst_ring_stop: %0d arrivals had %0d outcomes", $past(check_arrivals), check_outcomes);
+
+  a_tokens_balance :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !error_o.valid |=> check_tokens_out == $past(
+      check_tokens_in
+  ))
+  else $error("tst_ring_stop: %0d tokens in, %0d out", $past(check_tokens_in), check_tokens_out);
+
+  a_nothing_doubled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> check_outcomes <= 3'($past(
+      check_arrivals
+  )) && check_tokens_out <= $past(
+      check_tokens_in
+  ))
+  else $error("tst_ring_stop: a message or its tokens doubled");
+
+  a_copy_passes_on :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    take_data_o.valid && take_data_o.copy |-> ring_data_o.valid && !check_data_injected_q)
+  else $error("tst_ring_stop: copy take without the message going on");
+
   // The three subrings are marked in one cycle, so they stay in step
   a_subrings_in_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

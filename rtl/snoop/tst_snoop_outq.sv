@@ -341,6 +341,61 @@ module tst_snoop_outq #(
                      (!push_o.desc.prio || push_o.desc.data_src != SRC_NONE))
   else $error("tst_snoop_outq: malformed descriptor for line %h", push_o.desc.addr);
 
+  // Every push is a whole descriptor from one source, and the window gets the
+  // descriptors exactly once and in push order. The shadow queue holds what
+  // was pushed and not yet inserted.
+  localparam int unsigned ShadowBits = $clog2(Depth + 1);
+
+  desc_t                  shadow_q    [Depth+1];
+  logic  [CountBits+1:0] shadow_count_q;
+  logic  [ShadowBits-1:0] shadow_head_q;
+  logic  [ShadowBits-1:0] shadow_tail_q;
+  desc_t                  shadow_next;
+
+  function automatic logic [ShadowBits-1:0] shadow_step(logic [ShadowBits-1:0] ptr);
+    return (32'(ptr) == Depth) ? '0 : ptr + 1'b1;
+  endfunction
+
+  assign shadow_next = (shadow_count_q != '0) ? shadow_q[shadow_head_q] : push_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_count_q <= '0;
+      shadow_head_q  <= '0;
+      shadow_tail_q  <= '0;
+    end else begin
+      if (push_valid_o) begin
+        shadow_q[shadow_tail_q] <= push_o;
+        shadow_tail_q <= shadow_step(shadow_tail_q);
+      end
+      if (insert_valid_o) begin
+        shadow_head_q <= shadow_step(shadow_head_q);
+      end
+      shadow_count_q <= shadow_count_q + (CountBits + 2)'(push_valid_o) -
+          (CountBits + 2)'(insert_valid_o);
+    end
+  end
+
+  a_one_push_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(pipe_push_valid_i) + 32'(mshr_grant) + 32'(evict_grant) <= 1)
+  else $error("tst_snoop_outq: two pushes granted in one cycle");
+
+  a_push_whole :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!mshr_grant || push_o.desc == mshr_out_i) && (!evict_grant || push_o.desc == evict_out_i) &&
+        (!pipe_push_valid_i || push_o == pipe_push_i))
+  else $error("tst_snoop_outq: pushed descriptor differs from the one granted");
+
+  a_insert_pushed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    insert_valid_o |-> (shadow_count_q != '0 || push_valid_o) && pool_free_i != '0)
+  else $error("tst_snoop_outq: insert with nothing pushed or no window room");
+
+  a_insert_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) insert_valid_o |-> insert_o == shadow_next)
+  else $error("tst_snoop_outq: descriptor for line %h inserted out of order", insert_o.desc.addr);
+
   a_count_consistent :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (wr_ptr_q == rd_ptr_q) == ((count_q == '0) || (count_q == CountBits'(Depth))))
