@@ -616,6 +616,123 @@ reach from the ports.
      - Each error kind of the unit, including two in one cycle, is raised
        with the table's outcome.
 
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs in ``formal/``, one ``.sby`` file
+each, and writes one ``formal:NAME pass|fail`` line per proof to
+``build/checks/formal.txt``. Each proof places the real RTL module at a small
+build in a harness of its own. The harness drives every input freely, except
+for the assumptions listed below, which state what the neighbouring units
+guarantee, and checks the property at the module's ports wherever it can. A
+proof passes only when its prove task passes and its cover task reaches every
+cover statement, which shows that the case the property is about really
+occurs under the assumptions. An undecided proof, an unreached cover or a
+solver that runs out of its 300 CPU seconds is a failure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - module and size
+     - property
+     - engine and kind
+     - result and CPU time
+   * - ``ring_stop_flow``
+     - ``tst_ring_stop``, 4 stops, one ring, 2 MSHRs
+     - In a cycle without an error report, every token or data message that
+       arrives leaves in the next cycle, is taken or goes to the return
+       buffer, exactly once, and the tokens that leave (on the ring, in takes
+       and to the return buffer) equal those that arrived plus those injected.
+       No cycle doubles a message or a token, errors included.
+     - smtbmc (yices), k-induction, complete at depth 4
+     - pass, 5 s and 2 s
+   * - ``ring_slot_bound``
+     - four ``tst_ring_slot`` on a closed subring, N = 4
+     - An aligned stop places a held message within 2N-1 = 7 cycles, whatever
+       the other stops offer or reserve. The cover reaches a wait of exactly 7.
+     - abc pdr, complete
+     - pass, 2 s and 2 s
+   * - ``outq_order``
+     - ``tst_snoop_outq``, 4 entries
+     - One push source a cycle, each taken whole into its descriptor. Every
+       push reaches the issue window exactly once and in push order, and
+       never when the window is full.
+     - smtbmc (yices), k-induction, complete at depth 6
+     - pass, 10 s and 2 s
+   * - ``mshr_single_writer``
+     - ``tst_mshr_entry``, 2 merges
+     - The L1 is granted unique only while the entry holds all 16 tokens and P,
+       counted from its ports. No token is handed on while the L1 may hold the
+       line unique, and a tag write that leaves the L1 unique keeps 16 tokens.
+     - abc pdr, complete
+     - pass, 8 s and 3 s
+   * - ``evict_entries``
+     - ``tst_evict``, 2 entries, one ring
+     - Each victim takes exactly one entry. Its tokens leave once (home, by
+       its COLLECT's injection or to a claiming snoop), and the entry frees
+       only after that and after every message that reads its buffered line
+       has released it.
+     - abc pdr, complete
+     - pass, 22 s and 6 s
+
+The times are sby's CPU time for the prove task and then the cover task,
+from one ``make formal JOBS=2`` run that used 61 CPU seconds in all. Its wall
+time was 16 minutes on a machine with a load average near 90, so we give CPU
+time. Run one at a time on the same machine, each proof took between 5 seconds
+and 2 minutes of wall time.
+
+The assumptions of each harness are:
+
+* ``ring_stop_flow``: the MSHR view never shows two entries of one line, and
+  injected token messages carry 1 to 16 tokens and no P. Arriving messages
+  are unconstrained, so malformed ones and P returns are in the proof.
+* ``ring_slot_bound``: every message is removed by the N-th stop it reaches,
+  and an offer stays up until it is placed. A return that finds no buffer
+  room, which the protocol chapter allows a second revolution, is outside it.
+* ``outq_order``: the window frees entries on its own and fills them only by
+  inserts, and the pipeline pushes only within the queue's bound.
+* ``mshr_single_writer``: the file, the stop and the core port keep each
+  handshake, every take is one the entry accepts, and the line has at most
+  16 tokens and one P. Allocations and holder notes carry legal line states.
+* ``evict_entries``: a claim comes from a request of its line in the snoop
+  pipeline, and the takers refuse an offer while its line is there. A claim
+  of an entry already handed to a COLLECT leaves the COLLECT nothing to
+  collect, so the MSHR drops it and the claim's answer is the only reader.
+  Lines are told apart by three address bits.
+
+The outbound queue proof names the queue's pointers and read register in
+helper invariants, because k-induction needs them. Every other proof reads
+only ports. The probe service has no proof yet, and the victim buffer's own
+storage is left to simulation.
+
+Every proved property is also a concurrent assertion at the end of its RTL
+module, so both simulators check it in every test:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - assertions
+   * - ``tst_ring_stop``
+     - ``a_arrival_once``, ``a_tokens_balance``, ``a_nothing_doubled``,
+       ``a_copy_passes_on``
+   * - ``tst_ring_slot``
+     - ``a_home_slot_used``, ``a_home_slot_reserved``
+   * - ``tst_snoop_outq``
+     - ``a_one_push_source``, ``a_push_whole``, ``a_insert_pushed``,
+       ``a_insert_in_order`` (against a shadow queue)
+   * - ``tst_mshr_entry``
+     - ``a_unique_needs_all_tokens``, ``a_no_tokens_leave_unique``,
+       ``a_unique_kept_whole``
+   * - ``tst_evict``
+     - ``a_one_entry_per_victim``, ``a_tokens_leave_once``,
+       ``a_free_when_done``
+
+The slot bound needs a whole ring, so ``tst_ring_slot`` carries the two
+steps at the home slot that the bound rests on. The MSHR entry's assertions
+use the entry's own token count, where the proof counts from the ports.
+
 Targets
 -------
 

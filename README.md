@@ -85,9 +85,11 @@ and the same options run in both simulators with 16 sets. Other targets:
 `make lint` (Verilator `-Wall` and slang on all eight builds), `make elab`
 (the synthesis tool's checks for latches, loops and drivers, on all eight),
 `make mutants` (planted test bugs,
-`dv/mutants/mutants.tsv`), `make model` (the Murphi models, outside CI),
+`dv/mutants/mutants.tsv`), `make formal` (SymbiYosys proofs of the ring stop,
+the slot bound, the outbound queue, the MSHR entry and the evict unit, in
+`formal/` and listed in `doc/test_plan.rst`), `make model` (the Murphi models, outside CI),
 `make synth` (full-size synthesis and timing at the slow corner). `.ci/run`
-runs lint, elab, test and mutants. The tools behind each target are listed in
+runs lint, elab, test, mutants and formal. The tools behind each target are listed in
 `tools/README.rst`.
 
 ## Measured results
@@ -149,7 +151,8 @@ and reports them without failing.
   stated bound.
 - A return that finds no return-buffer room adds a revolution to the
   injection bound (a limit of the protocol).
-- Line and branch coverage and formal proofs are not built yet. `.ci/run`
+- Line and branch coverage is not built yet, and the probe service has no
+  formal proof. `.ci/run`
   on a clean clone (lint, elab, 740 tests and checks over the eight builds,
   30 mutants) passed in 18 to 24 minutes on 8 cores in the last two runs, so
   CI is well past the ten-minute aim of the per-landing checks.
