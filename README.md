@@ -88,13 +88,14 @@ and the same options run in both simulators with 16 sets. Other targets:
 `make coverage` (line, branch and cover point coverage of the Verilator runs,
 merged and checked against 90% per unit, see `doc/test_plan.rst`),
 `make mutants` (planted test bugs,
-`dv/mutants/mutants.tsv`), `make model` (the Murphi models, outside CI),
+`dv/mutants/mutants.tsv`), `make formal` (SymbiYosys proofs in `formal/`,
+listed in `doc/test_plan.rst`), `make model` (the Murphi models, outside CI),
 `make synth` (full-size synthesis and timing at the slow corner), `make pnr`
 (synthesis and layout of the 16-set build, then the table of its reports),
 `make equiv` (the routed netlist against its RTL) and `make gates` (a
 top-level test on the full-size netlist from `make synth`). The last three
-are release checks and stay out of CI. `.ci/run` runs lint, elab, test, coverage and
-mutants. The tools behind each target are listed in `tools/README.rst`.
+are release checks and stay out of CI. `.ci/run` runs lint, elab, test, coverage, formal
+and mutants. The tools behind each target are listed in `tools/README.rst`.
 
 ## Measured results
 
@@ -168,9 +169,8 @@ and reports them without failing.
   stated bound.
 - A return that finds no return-buffer room adds a revolution to the
   injection bound (a limit of the protocol).
-- Formal proofs are not built yet. The coverage figures are partial (see
-  `doc/test_plan.rst`, section Coverage), so the cover points and the
-  merged figures over every directory are still unmeasured. `.ci/run`
+- The coverage figures are partial and the probe service has no formal
+  proof. `.ci/run`
   on a clean clone (lint, elab, 740 tests and checks over the eight builds,
   30 mutants) passed in 18 to 24 minutes on 8 cores in the last two runs, so
   CI is well past the ten-minute aim of the per-landing checks.
