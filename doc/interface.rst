@@ -402,12 +402,77 @@ probe waiting, or the address of the writeback beat that broke the rule. Note th
 error has happened, so software should treat the error as fatal for the
 ring. The agent keeps running and later errors are recorded the same way.
 
-``irq_o`` is high while any ``ERR_STATUS`` bit is set and not masked. When
-several errors arrive in one cycle the capture registers keep the one from the
-lowest-numbered unit. A unit that finds two errors in one cycle (the token and
-data subrings of a stop, or a merge overflow beside an unexpected message in
-the MSHRs) reports the second one in the next cycle. A counter advances by the
-number of units pulsing it in a cycle, and the pulses are registered first, so
-a read sees an event from the second cycle after its pulse. A counter clear
-wins over event pulses in the same cycle.
+``irq_o`` is high while any ``ERR_STATUS`` bit is set and not masked. A
+counter advances by the number of units pulsing it in a cycle, and the pulses
+are registered first, so a read sees an event from the second cycle after its
+pulse. A counter clear wins over event pulses in the same cycle.
 ``ERR_CAPTURE`` and the address registers read 0 while not valid.
+
+Errors found in one cycle
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each unit finds its errors in a fixed cycle, given in the table below, and
+passes every kind it found in that cycle to the register block in the next
+cycle as one event with a mask of kinds. The register block ORs the masks of
+all units into ``ERR_STATUS`` together, so every error found in a cycle sets
+its kind's bit and none is delayed or lost, however many arrive at once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - reporter
+     - kinds
+     - cycle in which the error is found
+   * - 0
+     - ring 0 stop
+     - 0, 1, 2
+     - the message arrives on ``ring_tok_i[0]`` or ``ring_data_i[0]``
+   * - 1
+     - ring 0 snoop engine
+     - 3
+     - the snooped request or buffered return is in snoop stage 1, the cycle
+       after it entered stage 0
+   * - 2
+     - ring 1 stop
+     - 0, 1, 2
+     - the message arrives on ``ring_tok_i[1]`` or ``ring_data_i[1]``
+   * - 3
+     - ring 1 snoop engine
+     - 3
+     - as unit 1, on ring 1
+   * - 4
+     - MSHR file
+     - 3, 4
+     - the cycle after the taken message arrived at the stop
+   * - 5
+     - core port
+     - 5
+     - the offending ``probe_rsp`` or ``core_wb`` beat is accepted
+   * - 6
+     - eviction unit
+     - 4
+     - its own checks of victim claims and releases fail
+
+In a one-ring build units 2 and 3 are absent and never report.
+
+The capture registers keep the first error since ``ERR_STATUS`` was last all
+clear. When several errors are found in that first cycle, the captured one is
+chosen by these rules, each applied only to break a tie left by the one
+before:
+
+1. the lowest-numbered unit,
+2. within that unit, the lowest kind bit,
+3. among errors of that kind in one unit, ring 0 before ring 1 and the token
+   subring before the data subring (the MSHR file orders its takes by the
+   message they came from in the same way), and in the core port a probe
+   answer before a writeback beat.
+
+Errors found in later cycles only set their ``ERR_STATUS`` bits until the
+status is all clear again. For example, ring 0's stop receives in one cycle a
+token message with P and a count of 3 (kind 1) and a data message with a
+count of 0 (kind 0), while ring 1's stop receives a data message with a count
+of 17 (kind 0). In the next cycle ring 0's stop receives a data message with
+P addressed to it as fdest that nobody takes (kind 2). ``ERR_STATUS`` then
+reads 0x7, and ``ERR_CAPTURE`` holds kind 0 with the line address of ring 0's
+data message in ``ERR_ADDR_LO`` and ``ERR_ADDR_HI``.
