@@ -452,7 +452,7 @@ its kind's bit and none is delayed or lost, however many arrive at once.
    * - 6
      - eviction unit
      - 4
-     - its own checks of victim claims and releases fail
+     - its own checks of probe answers, captures, claims and releases fail
 
 In a one-ring build units 2 and 3 are absent and never report.
 

@@ -520,3 +520,42 @@ beat, it then moves on as follows.
 
 With one data slot in four free such an answer is on the ring by cycle 6, and
 on an idle ring in cycle 3, clean or dirty.
+
+Error reports
+-------------
+
+Each reporting unit sends the register block one ``error_event_t`` a cycle:
+a mask with a bit per error kind and one line address. A unit ORs every kind
+it found in a cycle into the mask, so it never has to hold an error back, and
+the address is that of the error the unit offers for capture (the lowest kind,
+then ring 0 before ring 1 and the token subring before the data subring). The
+package function ``error_merge`` combines two events of one unit by that rule.
+The register block ORs all masks into ``ERR_STATUS`` and, when the status is
+all clear, captures the lowest kind and the address of the lowest-numbered
+unit that reports.
+
+Every unit registers its event, so the register block sees an error one cycle
+after the unit found it, and nothing from the ring inputs reaches the capture
+registers in the arrival cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - finds
+     - registered in
+   * - ring stop
+     - malformed and P-return messages in their arrival cycle
+     - the stop
+   * - snoop engine
+     - merge overflow in stage 1
+     - the engine, behind the pipeline's combinational output
+   * - MSHR file
+     - overflow and unexpected messages in the cycle its takes arrive
+     - the file
+   * - core port
+     - L1 rule breaks in the cycle the beat is accepted
+     - the probe service and the writeback path
+   * - eviction unit
+     - inconsistent probe, capture, claim and release pulses
+     - the unit

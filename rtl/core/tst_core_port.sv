@@ -372,7 +372,7 @@ module tst_core_port #(
     end
   end
 
-  assign error_o = probe_error.valid ? probe_error : wb_error;
+  assign error_o = error_merge(probe_error, wb_error);
 
   always_comb begin
     events_o = '0;

@@ -314,7 +314,7 @@ module tst_core_probe #(
 
       if (rsp_take) begin
         if (!second_beat_q && !answer_pending) begin
-          error_o <= '{valid: 1'b1, kind: ERR_L1_PROTOCOL, addr: '0};
+          error_o <= error_of(ERR_L1_PROTOCOL, '0);
         end else if (!second_beat_q) begin
           entry_q[answer_q[PtrBits-1:0]].had_copy <= probe_rsp_i.had_copy;
           entry_q[answer_q[PtrBits-1:0]].dirty <= probe_rsp_i.dirty;
@@ -332,7 +332,7 @@ module tst_core_probe #(
             second_beat_q <= 1'b1;
           end
           if (probe_rsp_i.dirty == probe_rsp_i.last) begin
-            error_o <= '{valid: 1'b1, kind: ERR_L1_PROTOCOL, addr: answer_addr};
+            error_o <= error_of(ERR_L1_PROTOCOL, answer_addr);
           end
         end else begin
           beat_valid_q <= 1'b1;
@@ -342,7 +342,7 @@ module tst_core_probe #(
           answer_q <= answer_q + 1'b1;
           second_beat_q <= 1'b0;
           if (!probe_rsp_i.last) begin
-            error_o <= '{valid: 1'b1, kind: ERR_L1_PROTOCOL, addr: answer_addr};
+            error_o <= error_of(ERR_L1_PROTOCOL, answer_addr);
           end
         end
       end

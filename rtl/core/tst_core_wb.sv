@@ -367,7 +367,7 @@ module tst_core_wb #(
       if (accept) begin
         if (!expect_last_q) begin
           if (core_wb_i.last) begin
-            error_o <= '{valid: 1'b1, kind: ERR_L1_PROTOCOL, addr: core_wb_i.addr};
+            error_o <= error_of(ERR_L1_PROTOCOL, core_wb_i.addr);
           end else begin
             entry_q[fill_idx] <= '0;
             entry_q[fill_idx].valid <= 1'b1;
@@ -381,7 +381,7 @@ module tst_core_wb #(
           if (core_wb_i.last && core_wb_i.addr == entry_q[fill_idx].addr) begin
             entry_q[fill_idx].complete <= 1'b1;
           end else begin
-            error_o <= '{valid: 1'b1, kind: ERR_L1_PROTOCOL, addr: core_wb_i.addr};
+            error_o <= error_of(ERR_L1_PROTOCOL, core_wb_i.addr);
             entry_q[fill_idx].valid <= 1'b0;
             tail_q <= tail_q - 1'b1;
           end

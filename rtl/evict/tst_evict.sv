@@ -349,20 +349,17 @@ module tst_evict #(
     end
   end
 
-  // Entry state
+  // Entry checks, the first failing one keeps its address
   error_event_t error_d;
 
   always_comb begin
     error_d = '0;
     if (probe_done_i.valid && !done_expected) begin
-      error_d = '{valid: 1'b1, kind: ERR_UNEXPECTED_MESSAGE, addr: '0};
+      error_d = error_of(ERR_UNEXPECTED_MESSAGE, '0);
     end
     if (capture_done_i.valid && !entry_q[capture_done_i.idx].capture_wait) begin
-      error_d = '{
-          valid: 1'b1,
-          kind: ERR_UNEXPECTED_MESSAGE,
-          addr: entry_q[capture_done_i.idx].addr
-      };
+      error_d =
+          error_merge(error_d, error_of(ERR_UNEXPECTED_MESSAGE, entry_q[capture_done_i.idx].addr));
     end
     for (int r = 0; r < MaxRings; r++) begin
       victim_idx_t claimed;
@@ -371,10 +368,10 @@ module tst_evict #(
       released = release_i[r].idx;
       if (claim_i[r].valid &&
           !(entry_q[claimed].valid && !entry_q[claimed].sent && !entry_q[claimed].claimed)) begin
-        error_d = '{valid: 1'b1, kind: ERR_UNEXPECTED_MESSAGE, addr: entry_q[claimed].addr};
+        error_d = error_merge(error_d, error_of(ERR_UNEXPECTED_MESSAGE, entry_q[claimed].addr));
       end
       if (release_i[r].valid && !(entry_q[released].valid && entry_q[released].release_wait)) begin
-        error_d = '{valid: 1'b1, kind: ERR_UNEXPECTED_MESSAGE, addr: entry_q[released].addr};
+        error_d = error_merge(error_d, error_of(ERR_UNEXPECTED_MESSAGE, entry_q[released].addr));
       end
     end
   end

@@ -638,64 +638,52 @@ module tst_mshr_file #(
   // ---------------------------------------------------------------------------
   // Errors and events, registered
   // ---------------------------------------------------------------------------
-  logic stray_take;
+  mshr_take_t [2*Rings-1:0] takes;
+  logic [2*Rings-1:0] stray;
+  error_event_t overflow_event;
+  error_event_t unexpected_event;
   error_event_t error_d;
   error_event_t error_q;
-  error_event_t unexpected;
-  error_event_t owed_d;
-  error_event_t owed_q;
   event_pulses_t events_q;
   logic [ForwardOwedBits-1:0] forward_owed_q;
   logic [ForwardOwedBits-1:0] forward_owed_d;
 
-  // A take past the last entry or on the wrong ring reaches no entry's checks
+  // Takes in capture order, token before data and ring 0 first. A take past
+  // the last entry or on the wrong ring reaches no entry's checks.
   always_comb begin
-    stray_take = 1'b0;
     for (int r = 0; r < Rings; r++) begin
-      if (take_tok_i[r].valid && (32'(take_tok_i[r].idx) >= Entries ||
-                                  32'(ring_of[entry_idx_t'(take_tok_i[r].idx)]) != r)) begin
-        stray_take = 1'b1;
-      end
-      if (take_data_i[r].valid && (32'(take_data_i[r].idx) >= Entries ||
-                                   32'(ring_of[entry_idx_t'(take_data_i[r].idx)]) != r)) begin
-        stray_take = 1'b1;
-      end
+      takes[2*r]   = take_tok_i[r];
+      takes[2*r+1] = take_data_i[r];
+    end
+    for (int t = 0; t < 2 * Rings; t++) begin
+      stray[t] = takes[t].valid &&
+          (32'(takes[t].idx) >= Entries || 32'(ring_of[entry_idx_t'(takes[t].idx)]) != t / 2);
     end
   end
 
-  // The error output carries one kind a cycle. An unexpected message beside an
-  // overflow is owed and reported in the next cycle without a new error.
+  // Each kind takes the address of the first take that raised it
   always_comb begin
-    unexpected = '0;
-    for (int i = Entries - 1; i >= 0; i--) begin
-      if (err_unexpected[i]) begin
-        unexpected.valid = 1'b1;
-        unexpected.kind  = ERR_UNEXPECTED_MESSAGE;
-        unexpected.addr  = addr_of[i];
+    overflow_event   = '0;
+    unexpected_event = '0;
+    if (err_overflow != '0) begin
+      overflow_event.kinds = error_bit(ERR_MERGE_OVERFLOW);
+    end
+    if (err_unexpected != '0 || stray != '0) begin
+      unexpected_event.kinds = error_bit(ERR_UNEXPECTED_MESSAGE);
+    end
+    for (int t = 2 * Rings - 1; t >= 0; t--) begin
+      if (takes[t].valid && stray[t]) begin
+        unexpected_event.addr = '0;
+      end else if (takes[t].valid) begin
+        if (err_overflow[entry_idx_t'(takes[t].idx)]) begin
+          overflow_event.addr = addr_of[entry_idx_t'(takes[t].idx)];
+        end
+        if (err_unexpected[entry_idx_t'(takes[t].idx)]) begin
+          unexpected_event.addr = addr_of[entry_idx_t'(takes[t].idx)];
+        end
       end
     end
-    if (stray_take && !unexpected.valid) begin
-      unexpected.valid = 1'b1;
-      unexpected.kind  = ERR_UNEXPECTED_MESSAGE;
-    end
-
-    error_d = unexpected;
-    owed_d  = owed_q;
-    for (int i = Entries - 1; i >= 0; i--) begin
-      if (err_overflow[i]) begin
-        error_d.valid = 1'b1;
-        error_d.kind  = ERR_MERGE_OVERFLOW;
-        error_d.addr  = addr_of[i];
-      end
-    end
-    if (error_d.valid && error_d.kind == ERR_MERGE_OVERFLOW && unexpected.valid) begin
-      owed_d = unexpected;
-    end else if (!error_d.valid && owed_q.valid) begin
-      error_d = owed_q;
-      owed_d  = '0;
-    end else if (unexpected.valid) begin
-      owed_d = '0;
-    end
+    error_d = error_merge(overflow_event, unexpected_event);
   end
 
   // Two rings can push in one cycle; the second forward is counted a cycle later
@@ -714,12 +702,10 @@ module tst_mshr_file #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       error_q        <= '0;
-      owed_q         <= '0;
       events_q       <= '0;
       forward_owed_q <= '0;
     end else begin
       error_q          <= error_d;
-      owed_q           <= owed_d;
       events_q         <= '0;
       events_q.miss    <= alloc_fire;
       events_q.collect <= collect_fire;

@@ -482,11 +482,50 @@ package tst_pkg;
   } victim_capture_t;
 
   // Error events towards the register block
+  // The address belongs to the error that the unit offers for capture, the one
+  // of the lowest kind bit set.
+  typedef logic [ErrorKinds-1:0] error_kinds_t;
+
   typedef struct packed {
-    logic        valid;
-    error_kind_e kind;
-    line_addr_t  addr;
+    error_kinds_t kinds;
+    line_addr_t   addr;
   } error_event_t;
+
+  function automatic error_kinds_t error_bit(error_kind_e kind);
+    return error_kinds_t'(1) << kind;
+  endfunction
+
+  function automatic error_event_t error_of(error_kind_e kind, line_addr_t addr);
+    error_event_t event_out;
+    event_out.kinds = error_bit(kind);
+    event_out.addr  = addr;
+    return event_out;
+  endfunction
+
+  function automatic error_kind_e error_first_kind(error_kinds_t kinds);
+    error_kind_e first;
+    first = ERR_TOKEN_COUNT;
+    for (int k = ErrorKinds - 1; k >= 0; k--) begin
+      if (kinds[k]) begin
+        first = error_kind_e'(k);
+      end
+    end
+    return first;
+  endfunction
+
+  // Two events of one unit and cycle, the first winning a tie of kinds
+  function automatic error_event_t error_merge(error_event_t first, error_event_t second);
+    error_event_t merged;
+    error_kinds_t lowest;
+    merged.kinds = first.kinds | second.kinds;
+    lowest = merged.kinds & ~(merged.kinds - error_kinds_t'(1));
+    if ((first.kinds & lowest) != '0) begin
+      merged.addr = first.addr;
+    end else begin
+      merged.addr = second.addr;
+    end
+    return merged;
+  endfunction
 
   // Event counter pulses
   typedef struct packed {

@@ -358,46 +358,36 @@ module tst_ring_stop #(
   // ---------------------------------------------------------------------------
   // Errors and events
   // ---------------------------------------------------------------------------
-  // Errors on both subrings in one cycle are both removed. The error output
-  // carries one event a cycle, so the token one goes first and the data one is
-  // owed to the next cycle without a new error.
+  // Errors of both subrings in one cycle go out together a cycle later
   tst_pkg::error_event_t tok_event;
   tst_pkg::error_event_t data_event;
-  tst_pkg::error_event_t owed_d;
-  tst_pkg::error_event_t owed_q;
+  tst_pkg::error_event_t error_d;
+  tst_pkg::error_event_t error_q;
 
   always_comb begin
-    tok_event        = '0;
-    tok_event.valid  = tok_error;
-    tok_event.kind   = tok_error_kind;
-    tok_event.addr   = ring_tok_i.addr;
-    data_event       = '0;
-    data_event.valid = data_error;
-    data_event.kind  = data_error_kind;
-    data_event.addr  = ring_data_i.addr;
-
-    owed_d = owed_q;
+    tok_event  = '0;
+    data_event = '0;
     if (tok_error) begin
-      error_o = tok_event;
-      if (data_error) begin
-        owed_d = data_event;
-      end
-    end else if (data_error) begin
-      error_o = data_event;
-    end else begin
-      error_o = act ? owed_q : '0;
+      tok_event = tst_pkg::error_of(tok_error_kind, ring_tok_i.addr);
     end
-    if (!act || (error_o.valid && error_o.kind == owed_q.kind && !(tok_error && data_error))) begin
-      owed_d = '0;
+    if (data_error) begin
+      data_event = tst_pkg::error_of(data_error_kind, ring_data_i.addr);
     end
+    error_d = tst_pkg::error_merge(tok_event, data_event);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      owed_q <= '0;
+      error_q <= '0;
     end else begin
-      owed_q <= owed_d;
+      error_q <= error_d;
     end
+  end
+
+  // Gated with reset like the takes
+  always_comb begin
+    error_o       = error_q;
+    error_o.kinds = rst_ni ? error_q.kinds : '0;
   end
 
   always_comb begin
@@ -541,7 +531,7 @@ module tst_ring_stop #(
                                                   || ring_data_o.valid || snoop_req_o.valid
                                                   || req_back_o.valid || take_tok_o.valid
                                                   || take_data_o.valid || ret_o.valid
-                                                  || error_o.valid || req_inject_ready_o
+                                                  || error_o.kinds != '0 || req_inject_ready_o
                                                   || tok_inject_ready_o || data_inject_ready_o))
   else $error("tst_ring_stop: valid output in reset");
 
@@ -692,7 +682,7 @@ module tst_ring_stop #(
   a_inactive_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !active_i |-> !(snoop_req_o.valid || req_back_o.valid || take_tok_d.valid
-                    || take_data_d.valid || ret_o.valid || error_o.valid
+                    || take_data_d.valid || ret_o.valid || error_d.kinds != '0
                     || req_inject_ready_o || tok_inject_ready_o || data_inject_ready_o))
   else $error("tst_ring_stop: inactive stop acted");
 

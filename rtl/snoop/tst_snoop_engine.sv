@@ -140,6 +140,7 @@ module tst_snoop_engine #(
   victim_event_t    victim_pushed;
   logic             evict_live;
   logic             evict_queue_ready;
+  error_event_t     pipe_error;
 
   tst_snoop_pipe #(
     .CFG           (CFG),
@@ -182,8 +183,17 @@ module tst_snoop_engine #(
     .push_valid_o      (pipe_push_valid),
     .push_o            (pipe_push),
     .answer_o          (pipe_answer),
-    .error_o           (error_o)
+    .error_o           (pipe_error)
   );
+
+  // Error report, a cycle after stage 1
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_o <= '0;
+    end else begin
+      error_o <= pipe_error;
+    end
+  end
 
   // Outbound queue
   logic                        insert_valid;

@@ -478,9 +478,8 @@ module tst_snoop_pipe #(
     ret_queue_valid_o = reinject;
     ret_queue_idx_o = s1_ret_idx;
 
-    error_o.valid = overflow;
-    error_o.kind = ERR_MERGE_OVERFLOW;
-    error_o.addr = s1_addr;
+    error_o.kinds = overflow ? error_bit(ERR_MERGE_OVERFLOW) : '0;
+    error_o.addr  = s1_addr;
   end
 
   // Claims stay masked until the victim view has caught up

@@ -95,21 +95,16 @@ module tst_l2c_regs #(
 
   always_comb begin
     new_errors = '0;
-    any_error  = 1'b0;
     first_kind = ERR_TOKEN_COUNT;
     first_addr = '0;
     for (int i = REPORTERS - 1; i >= 0; i--) begin
-      if (errors_i[i].valid) begin
-        for (int k = 0; k < ErrorKinds; k++) begin
-          if (errors_i[i].kind == error_kind_e'(k)) begin
-            new_errors[k] = 1'b1;
-          end
-        end
-        any_error  = 1'b1;
-        first_kind = errors_i[i].kind;
+      new_errors = new_errors | errors_i[i].kinds;
+      if (errors_i[i].kinds != '0) begin
+        first_kind = error_first_kind(errors_i[i].kinds);
         first_addr = errors_i[i].addr;
       end
     end
+    any_error = new_errors != '0;
   end
 
   // Error status, mask and capture
@@ -284,14 +279,6 @@ module tst_l2c_regs #(
   a_write_data_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni) write |-> $stable(apb_pwdata_i))
   else $error("tst_l2c_regs: write data changed in the access phase");
-
-  // Error reports
-  for (genvar i = 0; i < REPORTERS; i++) begin : g_reporter_checks
-    a_kind_in_range :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      errors_i[i].valid |-> 32'(errors_i[i].kind) < ErrorKinds)
-    else $error("tst_l2c_regs: reporter %0d sent error kind %0d", i, errors_i[i].kind);
-  end
 
   // Status and capture invariants
   a_capture_means_status :

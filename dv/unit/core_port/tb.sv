@@ -689,10 +689,10 @@ module tb;
     if (trace)
       trace_cycle(req_fire, wb_fire, rsp_fire, probe_fire, probe_rsp_fire, upd_fire, alloc_fire,
                   merge_fire, victim_fire, mshr_rsp_fire, beat_fire);
-    if (error_o.valid && !expect_errors) begin
-      fail($sformatf("unexpected error event, kind %0d", error_o.kind));
+    if (error_o.kinds != '0 && !expect_errors) begin
+      fail($sformatf("unexpected error event, kinds %b", error_o.kinds));
     end
-    if (error_o.valid) begin
+    if (error_o.kinds != '0) begin
       errors_seen++;
       last_error = error_o;
     end
@@ -2546,9 +2546,9 @@ module tb;
   task automatic expect_l1_error(string what, int unsigned seen_before, line_addr_t addr);
     if (errors_seen != seen_before + 1) begin
       fail($sformatf("%s: %0d error events, expected 1", what, errors_seen - seen_before));
-    end else if (last_error.kind != ERR_L1_PROTOCOL || last_error.addr != addr) begin
-      fail($sformatf("%s: error kind %0d at %h, expected %0d at %h", what, last_error.kind,
-                     last_error.addr, ERR_L1_PROTOCOL, addr));
+    end else if (last_error.kinds != error_bit(ERR_L1_PROTOCOL) || last_error.addr != addr) begin
+      fail($sformatf("%s: error kinds %b at %h, expected %b at %h", what, last_error.kinds,
+                     last_error.addr, error_bit(ERR_L1_PROTOCOL), addr));
     end
   endtask
 

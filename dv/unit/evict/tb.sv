@@ -285,7 +285,7 @@ module tb;
     int i;
     bit [Victims-1:0] freeing;
 
-    if (error_o.valid) fail($sformatf("unexpected error event, kind %0d", error_o.kind));
+    if (error_o.kinds != '0) fail($sformatf("unexpected error event, kinds %b", error_o.kinds));
     if (events_o.hit || events_o.miss || events_o.snoop_response || events_o.forward ||
         events_o.collect || events_o.ret) begin
       fail("event pulse other than eviction");

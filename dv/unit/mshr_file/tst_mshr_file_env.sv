@@ -1145,7 +1145,7 @@ module tst_mshr_file_env #(
     end
 
     // Errors only where a test provokes them
-    if (error.valid && !expect_errors && !ring_broken) begin
+    if (error.kinds != '0 && !expect_errors && !ring_broken) begin
       fail($sformatf("error event %p", error));
     end
   endtask
@@ -1946,6 +1946,7 @@ module tst_mshr_file_env #(
       "collect": test_collect();
       "handon":  test_handon();
       "errors":  test_errors();
+      "error_masks": test_error_masks();
       "full":    test_full();
       "reset":   test_reset();
       "random":  test_random();

@@ -609,30 +609,108 @@ endtask
 // Errors
 // ---------------------------------------------------------------------------
 int err_count;
-error_kind_e err_kind;
+error_kinds_t err_kinds;
 line_addr_t err_addr;
 
 task automatic watch_error(int cycles);
   err_count = 0;
   for (int i = 0; i < cycles; i++) begin
     one_cycle();
-    if (error.valid) begin
+    if (error.kinds != '0) begin
       err_count++;
-      err_kind = error.kind;
-      err_addr = error.addr;
+      err_kinds = error.kinds;
+      err_addr  = error.addr;
     end
   end
 endtask
 
-task automatic expect_error(string what, error_kind_e kind, int l);
+// One event with exactly these kinds and the address of line l
+task automatic expect_errors_of(string what, error_kinds_t kinds, int l);
   watch_error(3);
   checks++;
-  if (err_count == 0) begin
-    fail($sformatf("%s: no error event", what));
-  end else if (err_kind != kind || err_addr != l_addr[l]) begin
-    fail($sformatf(
-         "%s: error %0d at %h, expected %0d at %h", what, err_kind, err_addr, kind, l_addr[l]));
+  if (err_count != 1) begin
+    fail($sformatf("%s: %0d error events, expected one", what, err_count));
+  end else if (err_kinds != kinds || err_addr != l_addr[l]) begin
+    fail($sformatf("%s: kinds %b at %h, expected %b at %h", what, err_kinds, err_addr, kinds,
+                   l_addr[l]));
   end
+endtask
+
+task automatic expect_error(string what, error_kind_e kind, int l);
+  expect_errors_of(what, error_bit(kind), l);
+endtask
+
+// First line from first_line on that uses the ring
+task automatic line_on_ring(int ring, int first_line, output int line);
+  line = -1;
+  for (int l = NumLines - 1; l >= first_line; l--) begin
+    if (l_ring[l] == ring) line = l;
+  end
+  if (line < 0) $fatal(1, "no line on ring %0d from line %0d", ring, first_line);
+endtask
+
+// Errors of several takes in one cycle: every kind in one event, the address
+// of the lowest kind and on a tie of the first take, ring 0 token first
+task automatic test_error_masks();
+  core_id_t id;
+  int x;
+  int y;
+  int z;
+  quiet();
+  expect_errors = 1'b1;
+
+  // A second P on ring 0 beside an overflow on the other ring
+  line_on_ring(0, 20, x);
+  line_on_ring(Rings - 1, x + 1, y);
+  do_alloc(x, CORE_READ_UNIQUE, id);
+  do_alloc(y, CORE_READ_UNIQUE, id);
+  wait_out(x);
+  wait_out(y);
+  send_data(x, 5, 1'b1);
+  send_data(y, 10, 1'b1);
+  sc_data_line[l_ring[x]] = x;
+  sc_data[l_ring[x]] = make_take(x, 3, 1'b1, 1'b0, 1'b1, 1'b0, stop_id, stop_id, 1'b0);
+  sc_tok_line[l_ring[y]] = y;
+  sc_tok[l_ring[y]] = make_take(y, 10, 1'b0, 1'b0, 1'b0, 1'b0, stop_id, stop_id, 1'b0);
+  expect_errors_of("second P beside an overflow",
+                   error_bit(ERR_MERGE_OVERFLOW) | error_bit(ERR_UNEXPECTED_MESSAGE), y);
+  do_reset(2);
+
+  // Overflows on both rings, the ring 0 data take before the ring 1 token take.
+  // With one ring both takes are on ring 0 and the token take goes first.
+  line_on_ring(0, 20, x);
+  line_on_ring(Rings - 1, x + 1, y);
+  do_alloc(x, CORE_READ_UNIQUE, id);
+  do_alloc(y, CORE_READ_UNIQUE, id);
+  wait_out(x);
+  wait_out(y);
+  send_data(x, 10, 1'b1);
+  send_data(y, 10, 1'b1);
+  sc_data_line[l_ring[x]] = x;
+  sc_data[l_ring[x]] = make_take(x, 10, 1'b0, 1'b0, 1'b1, 1'b0, stop_id, stop_id, 1'b0);
+  sc_tok_line[l_ring[y]] = y;
+  sc_tok[l_ring[y]] = make_take(y, 10, 1'b0, 1'b0, 1'b0, 1'b0, stop_id, stop_id, 1'b0);
+  expect_errors_of("overflows on two rings", error_bit(ERR_MERGE_OVERFLOW), (Rings > 1) ? x : y);
+  do_reset(2);
+
+  // Overflows on one ring, the token take before the data take
+  line_on_ring(Rings - 1, 20, x);
+  line_on_ring(Rings - 1, x + 1, z);
+  do_alloc(x, CORE_READ_UNIQUE, id);
+  do_alloc(z, CORE_READ_UNIQUE, id);
+  wait_out(x);
+  wait_out(z);
+  send_data(x, 10, 1'b1);
+  send_data(z, 10, 1'b1);
+  sc_data_line[l_ring[x]] = x;
+  sc_data[l_ring[x]] = make_take(x, 10, 1'b0, 1'b0, 1'b1, 1'b0, stop_id, stop_id, 1'b0);
+  sc_tok_line[l_ring[z]] = z;
+  sc_tok[l_ring[z]] = make_take(z, 10, 1'b0, 1'b0, 1'b0, 1'b0, stop_id, stop_id, 1'b0);
+  expect_errors_of("overflows on one ring", error_bit(ERR_MERGE_OVERFLOW), z);
+  do_reset(2);
+
+  expect_errors = 1'b0;
+  run_cycles(20);
 endtask
 
 task automatic test_errors();
@@ -720,7 +798,7 @@ task automatic test_errors();
   do_reset(2);
   ring_broken = 1'b0;
 
-  // A second P past 16 tokens: both kinds are reported, one a cycle later
+  // A second P past 16 tokens: both kinds are reported in one event
   l = 21;
   do_alloc(l, CORE_READ_UNIQUE, id);
   wait_out(l);
@@ -730,24 +808,8 @@ task automatic test_errors();
   send_data(l, 10, 1'b1);
   sc_data_line[l_ring[l]] = l;
   sc_data[l_ring[l]] = make_take(l, 10, 1'b1, 1'b0, 1'b1, 1'b0, stop_id, stop_id, 1'b0);
-  begin
-    bit saw_overflow;
-    bit saw_unexpected;
-    saw_overflow   = 1'b0;
-    saw_unexpected = 1'b0;
-    for (int i = 0; i < 4; i++) begin
-      one_cycle();
-      if (error.valid && error.addr == l_addr[l]) begin
-        if (error.kind == ERR_MERGE_OVERFLOW) saw_overflow = 1'b1;
-        if (error.kind == ERR_UNEXPECTED_MESSAGE) saw_unexpected = 1'b1;
-      end
-    end
-    checks++;
-    if (!(saw_overflow && saw_unexpected)) begin
-      fail($sformatf("second P past 16 tokens: overflow %0b unexpected %0b", saw_overflow,
-                     saw_unexpected));
-    end
-  end
+  expect_errors_of("second P past 16 tokens",
+                   error_bit(ERR_MERGE_OVERFLOW) | error_bit(ERR_UNEXPECTED_MESSAGE), l);
   wait_gone(l);
   do_reset(2);
   ring_broken = 1'b0;

@@ -155,15 +155,15 @@ module tb;
     end
     m_status = cleared;
     for (int i = 0; i < Reporters; i++) begin
-      if (errors[i].valid) begin
-        m_status[3'(errors[i].kind)] = 1'b1;
-        if (first < 0) first = i;
-      end
+      m_status = m_status | errors[i].kinds;
+      if (errors[i].kinds != '0 && first < 0) first = i;
     end
     if (first >= 0 && !m_capture_valid) begin
       m_capture_valid = 1'b1;
-      m_capture_kind  = errors[first].kind;
       m_capture_addr  = errors[first].addr;
+      for (int k = ErrorKinds - 1; k >= 0; k--) begin
+        if (errors[first].kinds[k]) m_capture_kind = 4'(k);
+      end
     end
     for (int i = 0; i < Reporters; i++) begin
       pulses[i] = {
@@ -313,9 +313,9 @@ module tb;
   always @(negedge clk) begin
     for (int i = 0; i < Reporters; i++) begin
       if ($urandom_range(99) < error_percent) begin
-        errors[i].valid = 1'b1;
-        errors[i].kind  = error_kind_e'($urandom_range(ErrorKinds - 1));
-        errors[i].addr  = {2'($urandom), 32'($urandom)};
+        errors[i].kinds = error_bit(error_kind_e'($urandom_range(ErrorKinds - 1)));
+        if ($urandom_range(3) == 0) errors[i].kinds |= ErrorKinds'($urandom);
+        errors[i].addr = {2'($urandom), 32'($urandom)};
       end else begin
         errors[i] = '0;
       end
@@ -326,12 +326,20 @@ module tb;
   task automatic pulse_error(input int reporter, input error_kind_e kind, input line_addr_t addr);
     @(negedge clk);
     #1;
-    errors[reporter].valid = 1'b1;
-    errors[reporter].kind  = kind;
-    errors[reporter].addr  = addr;
+    errors[reporter] = error_of(kind, addr);
     @(negedge clk);
     #1;
     errors[reporter] = '0;
+  endtask
+
+  // Several reporters and kinds in one cycle
+  task automatic pulse_errors(input error_event_t cycle_errors[Reporters]);
+    @(negedge clk);
+    #1;
+    for (int i = 0; i < Reporters; i++) errors[i] = cycle_errors[i];
+    @(negedge clk);
+    #1;
+    errors = '0;
   endtask
 
   // Tests
@@ -381,6 +389,47 @@ module tb;
     expect_read(RegErrAddrLo, 32'h0000_00AA);
     reg_write(RegErrMask, 32'h0);
     reg_write(RegErrStatus, 32'h3F);
+  endtask
+
+  // Kinds of one cycle all set, the capture from the lowest reporter and kind
+  task automatic test_error_masks();
+    error_event_t cycle_errors[Reporters];
+    walk_done = 1'b1;
+    foreach (cycle_errors[i]) cycle_errors[i] = '0;
+    cycle_errors[2].kinds = 6'b00_0110;
+    cycle_errors[2].addr  = 34'h1_0000_0222;
+    cycle_errors[4].kinds = 6'b01_1000;
+    cycle_errors[4].addr  = 34'h0_0000_0444;
+    cycle_errors[6].kinds = 6'b01_0000;
+    cycle_errors[6].addr  = 34'h0_0000_0666;
+    pulse_errors(cycle_errors);
+    foreach (cycle_errors[i]) cycle_errors[i] = '0;
+    cycle_errors[0].kinds = 6'b10_0001;
+    cycle_errors[0].addr  = 34'h0_0000_0111;
+    pulse_errors(cycle_errors);
+    expect_read(RegErrStatus, 32'h3F);
+    expect_read(RegErrCapture, 32'h8000_0001);
+    expect_read(RegErrAddrLo, 32'h0000_0222);
+    expect_read(RegErrAddrHi, 32'h1);
+
+    // A clear of every bit in the cycle of new errors keeps only the new ones
+    foreach (cycle_errors[i]) cycle_errors[i] = '0;
+    cycle_errors[1].kinds = 6'b00_1000;
+    cycle_errors[1].addr  = 34'h0_0000_0BBB;
+    cycle_errors[5].kinds = 6'b10_0100;
+    cycle_errors[5].addr  = 34'h0_0000_0555;
+    fork
+      reg_write(RegErrStatus, 32'h3F);
+      begin
+        @(negedge clk);
+        pulse_errors(cycle_errors);
+      end
+    join
+    expect_read(RegErrStatus, 32'h2C);
+    expect_read(RegErrCapture, 32'h8000_0003);
+    expect_read(RegErrAddrLo, 32'h0000_0BBB);
+    reg_write(RegErrStatus, 32'h3F);
+    expect_read(RegErrCapture, 32'h0);
   endtask
 
   task automatic test_random(input int transfers);
@@ -476,6 +525,7 @@ module tb;
     case (test)
       "basic":  test_basic();
       "errors": test_errors();
+      "error_masks": test_error_masks();
       "random": test_random(3000);
       "reset":  test_reset(8);
       default:  $fatal(1, "unknown test %s", test);

@@ -326,7 +326,7 @@ module ring_bench #(
   bit         m_aligned     [N] [3];
   int         m_placed      [N] [3];
   bit         m_snoop_q     [N];
-  error_event_t m_owed      [N];
+  error_event_t exp_err     [N];
   int         req_sent_cycle[N] [$];
   line_addr_t req_sent_addr [N] [$];
 
@@ -669,29 +669,19 @@ module ring_bench #(
       fail($sformatf("stop %0d ret fields %p, expected %p", s, ret[s], exp_ret));
     end
 
-    // Both subrings in error: the token one now, the data one owed to the next
-    // cycle without a new error
-    begin
-      error_event_t exp_err;
-      exp_err = '0;
-      if (vt.kind == GO_ERROR) begin
-        exp_err = '{valid: 1'b1, kind: vt.error_kind, addr: ti.addr};
-      end else if (vd.kind == GO_ERROR) begin
-        exp_err = '{valid: 1'b1, kind: vd.error_kind, addr: di.addr};
-      end else if (act) begin
-        exp_err = m_owed[s];
-      end
-      if (vt.kind == GO_ERROR && vd.kind == GO_ERROR) begin
-        m_owed[s] = '{valid: 1'b1, kind: vd.error_kind, addr: di.addr};
-      end else if (!act || (exp_err.valid && exp_err.kind == m_owed[s].kind)) begin
-        m_owed[s] = '0;
-      end
-      expect_bit(s, "error valid", err[s].valid, exp_err.valid);
-      if (exp_err.valid && (err[s].kind !== exp_err.kind || err[s].addr !== exp_err.addr)) begin
-        fail($sformatf("stop %0d error %s at %h, expected %s at %h", s, err[s].kind.name(),
-                       err[s].addr, exp_err.kind.name(), exp_err.addr));
-      end
-      if (exp_err.valid && vt.kind != GO_ERROR && vd.kind != GO_ERROR) hit("owed error reported");
+    // Both subrings' errors leave together a cycle later, the address of the
+    // lower kind and on equal kinds the token one
+    exp_err[s] = '0;
+    if (vt.kind == GO_ERROR) begin
+      exp_err[s].kinds[vt.error_kind] = 1'b1;
+      exp_err[s].addr = ti.addr;
+    end
+    if (vd.kind == GO_ERROR) begin
+      exp_err[s].kinds[vd.error_kind] = 1'b1;
+      if (vt.kind != GO_ERROR || vd.error_kind < vt.error_kind) exp_err[s].addr = di.addr;
+    end
+    if (vt.kind == GO_ERROR && vd.kind == GO_ERROR) begin
+      hit(vt.error_kind == vd.error_kind ? "two errors of one kind" : "two errors of two kinds");
     end
     expect_bit(s, "events.ret", ev[s].ret, data_ret || tok_ret || vt.made_return || vd.made_return);
     if (ev[s].hit || ev[s].miss || ev[s].snoop_response || ev[s].forward || ev[s].eviction
@@ -878,13 +868,17 @@ module ring_bench #(
       hs[s][k] = 0;
     end
     m_snoop_q[s] = 0;
-    m_owed[s] = '0;
+    exp_err[s] = '0;
     exp_set[s] = 0;
     exp_take_tok[s] = '0;
     exp_take_data[s] = '0;
     req_sent_cycle[s].delete();
     req_sent_addr[s].delete();
   endtask
+
+  function automatic bit error_is(int s, error_kind_e kind, line_addr_t addr);
+    return err[s].kinds == error_bit(kind) && err[s].addr == addr;
+  endfunction
 
   // Output registers against last cycle's expectation
   task automatic check_links(int s);
@@ -897,7 +891,7 @@ module ring_bench #(
       if (!is_mem(
               s
           ) && (snoop[s].valid || ret[s].valid || take_tok[s].valid || take_data[s].valid || back[
-                s].valid || err[s].valid || req_ready[s] || tok_ready[s] || data_ready[s])) begin
+                s].valid || err[s].kinds != '0 || req_ready[s] || tok_ready[s] || data_ready[s])) begin
         fail($sformatf("stop %0d has a valid output in reset", s));
       end
       return;
@@ -905,6 +899,10 @@ module ring_bench #(
     if (is_mem(s)) return;
     check_take(s, "take_tok", take_tok[s], exp_take_tok[s]);
     check_take(s, "take_data", take_data[s], exp_take_data[s]);
+    if (err[s].kinds !== exp_err[s].kinds || (exp_err[s].kinds != '0 && err[s].addr !== exp_err[s].addr)) begin
+      fail($sformatf("stop %0d error kinds %b at %h, expected %b at %h", s, err[s].kinds,
+                     err[s].addr, exp_err[s].kinds, exp_err[s].addr));
+    end
     if (!exp_set[s]) return;
     if (link_req[s].valid !== exp_req[s].valid || link_req[s].want !== exp_req[s].want
         || link_req[s].mark !== exp_req[s].mark
@@ -1773,10 +1771,8 @@ module ring_bench #(
     d_data[a].dest = stop_id_t'(b);
     send(a, SubData, sent);
     wait_until(sent + hops(a, b));
-    if (!(err[b].valid && err[b].kind == ERR_PRIO_RETURN && err[b].addr == line_b)) begin
-      fail("directed P-return error missing");
-    end
     at_negedge();
+    if (!error_is(b, ERR_PRIO_RETURN, line_b)) fail("directed P-return error missing");
     if (link_data[b].valid) fail("P-return message not removed");
     settle();
 
@@ -1838,12 +1834,10 @@ module ring_bench #(
       endcase
       send(mem, SubTok, sent);
       wait_until(sent + hops(mem, first));
-      if (!(err[first].valid && err[first].addr == line_a
-            && err[first].kind == ((kind == 2) ? ERR_PRIO_ON_TOKEN_RING : ERR_TOKEN_COUNT)))
-      begin
+      at_negedge();
+      if (!error_is(first, (kind == 2) ? ERR_PRIO_ON_TOKEN_RING : ERR_TOKEN_COUNT, line_a)) begin
         fail($sformatf("malformed token message %0d not reported", kind));
       end
-      at_negedge();
       if (link_tok[first].valid) fail("malformed token message not removed");
       settle();
     end
@@ -1851,10 +1845,8 @@ module ring_bench #(
     d_data[mem].tokens = 5'd31;
     send(mem, SubData, sent);
     wait_until(sent + hops(mem, first));
-    if (!(err[first].valid && err[first].kind == ERR_TOKEN_COUNT && err[first].addr == line_b))
-    begin
-      fail("malformed data message not reported");
-    end
+    at_negedge();
+    if (!error_is(first, ERR_TOKEN_COUNT, line_b)) fail("malformed data message not reported");
     settle();
 
     // A data message with count 0 is malformed with or without P, because the
@@ -1867,11 +1859,10 @@ module ring_bench #(
       d_data[mem].fdest = stop_id_t'(first_agent_after(first));
       send(mem, SubData, sent);
       wait_until(sent + hops(mem, first));
-      if (!(err[first].valid && err[first].kind == ERR_TOKEN_COUNT && err[first].addr == line_b))
-      begin
+      at_negedge();
+      if (!error_is(first, ERR_TOKEN_COUNT, line_b)) begin
         fail($sformatf("data message with count 0 and P %0d not reported", with_prio));
       end
-      at_negedge();
       if (link_data[first].valid) fail("data message with count 0 not removed");
       settle();
     end
@@ -1884,15 +1875,13 @@ module ring_bench #(
     d_data[a].fdest = stop_id_t'(b);
     send(a, SubData, sent);
     wait_until(sent + hops(a, b));
-    if (!(err[b].valid && err[b].kind == ERR_PRIO_RETURN && err[b].addr == line_b)) begin
-      fail("P at its fdest with a home dest not reported");
-    end
     at_negedge();
+    if (!error_is(b, ERR_PRIO_RETURN, line_b)) fail("P at its fdest with a home dest not reported");
     if (link_data[b].valid) fail("P at its fdest with a home dest not removed");
     settle();
 
-    // Both subrings malformed in one cycle: both removed, the token one reported
-    // first and the data one in the next cycle
+    // Both subrings malformed in one cycle: both removed and both kinds reported
+    // together, with the address of the data message's lower kind
     d_tok[mem] = on_line_tok(line_a);
     d_tok[mem].prio = 1'b1;
     d_data[mem] = on_line_data(line_b);
@@ -1903,14 +1892,30 @@ module ring_bench #(
     sent = cycle;
     if (!(tok_ready[mem] && data_ready[mem])) fail("malformed pair not injected together");
     wait_until(sent + hops(mem, first));
-    if (!(err[first].valid && err[first].kind == ERR_PRIO_ON_TOKEN_RING)) begin
-      fail("double error not reported as the token one");
-    end
     at_negedge();
-    if (!(err[first].valid && err[first].kind == ERR_TOKEN_COUNT && err[first].addr == line_b)) begin
-      fail("data error of a double error not reported in the next cycle");
+    if (!(err[first].kinds == (error_bit(ERR_PRIO_ON_TOKEN_RING) | error_bit(ERR_TOKEN_COUNT))
+          && err[first].addr == line_b)) begin
+      fail("double error not reported as one event of both kinds");
     end
     if (link_tok[first].valid || link_data[first].valid) fail("double error not removed");
+    at_negedge();
+    if (err[first].kinds != '0) fail("double error reported twice");
+    settle();
+
+    // Two errors of one kind take the token message's address
+    d_tok[mem] = on_line_tok(line_a);
+    d_tok[mem].tokens = '0;
+    d_data[mem] = on_line_data(line_b);
+    d_data[mem].tokens = '0;
+    d_valid[mem][SubTok] = 1'b1;
+    d_valid[mem][SubData] = 1'b1;
+    at_negedge();
+    sent = cycle;
+    if (!(tok_ready[mem] && data_ready[mem])) fail("malformed pair of one kind not injected together");
+    wait_until(sent + hops(mem, first));
+    at_negedge();
+    if (!error_is(first, ERR_TOKEN_COUNT, line_a)) fail("double error of one kind not at the token address");
+    if (link_tok[first].valid || link_data[first].valid) fail("double error of one kind not removed");
     settle();
 
     // Local order: a request for a line that has just passed waits until the
@@ -2126,7 +2131,8 @@ module ring_bench #(
               "token error ERR_PRIO_ON_TOKEN_RING",
               "data error ERR_TOKEN_COUNT",
               "two errors",
-              "owed error reported",
+              "two errors of one kind",
+              "two errors of two kinds",
               "request held by busy line",
               "request held with a free slot",
               "offer before alignment",

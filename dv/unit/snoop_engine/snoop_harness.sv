@@ -315,6 +315,7 @@ module snoop_harness #(
   logic             exp_answer;
   logic             exp_push;
   error_event_t     exp_error;
+  error_event_t     exp_error_q = '0;
 
   // Driven inputs
   logic             ret_want;
@@ -524,7 +525,7 @@ module snoop_harness #(
   // and the merge overflow is reported
   function automatic int capped(int line, int tokens);
     if (tokens <= 16) return tokens;
-    exp_error = '{valid: 1'b1, kind: ERR_MERGE_OVERFLOW, addr: lines[line].addr};
+    exp_error = error_of(ERR_MERGE_OVERFLOW, lines[line].addr);
     n_overflow++;
     return 16;
   endfunction
@@ -1173,9 +1174,11 @@ module snoop_harness #(
       end
       if (events.snoop_response !== exp_answer) fail("snoop_response event mismatch");
       if (events.ret !== ret.valid) fail("ret event mismatch");
-      if (error.valid !== exp_error.valid || (exp_error.valid && error !== exp_error)) begin
-        fail($sformatf("error %p, expected %p", error, exp_error));
+      // The engine reports a cycle after stage 1
+      if (error.kinds !== exp_error_q.kinds || (exp_error_q.kinds != '0 && error !== exp_error_q)) begin
+        fail($sformatf("error %p, expected %p", error, exp_error_q));
       end
+      exp_error_q = exp_error;
       if (exp_push && (mshr_out_ready || (evict_out_ready && evict_live()))) begin
         fail("unit push offered in a cycle the pipeline pushes");
       end
