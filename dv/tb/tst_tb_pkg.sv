@@ -252,6 +252,16 @@ package tst_tb_pkg;
   // sees the same pattern; 0 keeps the fixed pattern above
   int unsigned filler_load_percent;
 
+  // Slot use per ring and subring (0 requests, 1 tokens, 2 data), counted by
+  // the ring monitor while slot_count_on is set. A reservation is a home slot
+  // that comes back to its agent stop with the want bit set; it passes empty
+  // when it also leaves that stop empty.
+  bit slot_count_on;
+  longint unsigned slot_cycles;
+  longint unsigned slot_delivered[2][3];
+  longint unsigned slot_reserved[2][3];
+  longint unsigned slot_reserved_empty[2][3];
+
   // Memory stop whose background load also fills reserved slots, which holds
   // back the next stops' injections for as long as a test needs, or -1
   int hold_stop = -1;

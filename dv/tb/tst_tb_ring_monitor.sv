@@ -479,6 +479,57 @@ module tst_tb_ring_monitor #(
     account(stop, ring, tok_in, data_in, tok_out, data_out);
   endfunction
 
+  // Slot numbers on each stop's output links, counted from the mark
+  int unsigned link_slot[Stops][2][3];
+  bit link_aligned[Stops][2][3];
+
+  function automatic void count_slot(int unsigned stop, int unsigned ring, int unsigned subring,
+                                     bit in_want, bit out_valid, bit delivered);
+    int unsigned from = upstream(stop, ring);
+    if (delivered) slot_delivered[ring][subring]++;
+    if (stop_kind(stop) == STOP_AGENT && link_aligned[from][ring][subring] &&
+        link_slot[from][ring][subring] == stop && in_want) begin
+      slot_reserved[ring][subring]++;
+      if (!out_valid) slot_reserved_empty[ring][subring]++;
+    end
+  endfunction
+
+  function automatic void count_slots(int unsigned stop, int unsigned ring);
+    int unsigned from = upstream(stop, ring);
+    ring_req_t req_in = req_prev[from][ring];
+    ring_tok_t tok_in = tok_prev[from][ring];
+    ring_data_t data_in = data_prev[from][ring];
+    ring_req_t req_out = req_link_i[stop][ring];
+    ring_tok_t tok_out = tok_link_i[stop][ring];
+    ring_data_t data_out = data_link_i[stop][ring];
+    bit tok_kept = same_tok(tok_in, tok_out) || tok_derived(tok_in, tok_out) ||
+        tok_returned(stop, tok_in, tok_out);
+    bit data_kept = same_data(data_in, data_out) || data_derived(data_in, data_out) ||
+        data_returned(stop, data_in, data_out);
+    count_slot(stop, ring, 0, req_in.want, req_out.valid,
+               req_in.valid && !same_req(req_in, req_out));
+    count_slot(stop, ring, 1, tok_in.want, tok_out.valid, tok_in.valid && !tok_kept);
+    count_slot(stop, ring, 2, data_in.want, data_out.valid, data_in.valid && !data_kept);
+  endfunction
+
+  function automatic void advance_slots();
+    for (int unsigned stop = 0; stop < Stops; stop++) begin
+      for (int unsigned ring = 0; ring < Rings; ring++) begin
+        bit mark[3];
+        mark = '{req_link_i[stop][ring].mark, tok_link_i[stop][ring].mark,
+                 data_link_i[stop][ring].mark};
+        for (int unsigned subring = 0; subring < 3; subring++) begin
+          if (mark[subring]) begin
+            link_slot[stop][ring][subring] = 0;
+            link_aligned[stop][ring][subring] = 1'b1;
+          end else begin
+            link_slot[stop][ring][subring] = (link_slot[stop][ring][subring] + 1) % Stops;
+          end
+        end
+      end
+    end
+  endfunction
+
   function automatic bit ring_active();
     for (int unsigned stop = 0; stop < Stops; stop++) begin
       for (int unsigned ring = 0; ring < Rings; ring++) begin
@@ -550,6 +601,7 @@ module tst_tb_ring_monitor #(
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       started = 1'b0;
+      link_aligned = '{default: '0};
       snoop_arrival.delete();
       mon_tokens.delete();
       mon_prio_bit.delete();
@@ -559,6 +611,13 @@ module tst_tb_ring_monitor #(
           for (int unsigned ring = 0; ring < Rings; ring++) watch_stop(stop, ring);
         end
       end
+      if (started && slot_count_on) begin
+        slot_cycles++;
+        for (int unsigned stop = 0; stop < Stops; stop++) begin
+          for (int unsigned ring = 0; ring < Rings; ring++) count_slots(stop, ring);
+        end
+      end
+      advance_slots();
       if (ring_active()) begin
         last_ring_activity = now;
         if (expect_quiet) begin

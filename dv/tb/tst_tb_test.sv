@@ -3052,6 +3052,24 @@ module tst_tb_test #(
   end
 
   initial begin
+    wait (test_go);
+    if (test_name == "hold_behind_data") begin
+      test_matched = 1'b1;
+      test_hold_behind_data();
+      test_ran = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "slot_use") begin
+      test_matched = 1'b1;
+      test_slot_use();
+      test_ran = 1'b1;
+    end
+  end
+
+  initial begin
     rst_no = 1'b1;
     apb_psel_o = '0;
     apb_penable_o = 1'b0;
@@ -3104,5 +3122,6 @@ module tst_tb_test #(
   `include "tst_tb_tests_evict.svh"
   `include "tst_tb_tests_errors.svh"
   `include "tst_tb_tests_probe.svh"
+  `include "tst_tb_tests_hold.svh"
 
 endmodule
