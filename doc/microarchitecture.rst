@@ -437,8 +437,9 @@ For the last hold the outbound queue counts its data messages, from the push
 to the injection, in 32 groups of lines (line address bits 5 to 1, bit 0 being
 the ring), and exports a registered bit per group (``queued_lines_t``). The
 MSHR file leaves out of request injection every entry whose group bit is set
-on its ring. A request can thus wait behind a data message of another line of
-its group, which costs a few cycles and never lets a request out early. The
+on its ring. A request can thus wait behind data messages of other lines of
+its group, which never lets a request out early but can last as long as such
+messages keep being queued (section Local order of the protocol chapter). The
 bit is a flop, so the request injection, and with it the stop's take path,
 sees no comparator fed by the snoop decision.
 

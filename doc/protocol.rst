@@ -269,7 +269,8 @@ c. The following rules keep that order in the pipelined design:
   waits in this stop's outbound queue. The hold lasts from the cycle after the
   message was queued until the cycle after it was injected, and a stop may
   hold a request longer than that (behind a data message of another line, for
-  example) but never shorter. COLLECT requests are held like the others.
+  example) but never shorter. COLLECT requests are held like the others. How
+  long the longer hold can last is worked out below.
 * The stage-1 decision uses the snoop copy read in stage 0, with the snoop
   write of the previous cycle bypassed, because the register file returns the
   old word on a same-cycle read.
@@ -279,6 +280,25 @@ c. The following rules keep that order in the pipelined design:
   busy line like a request.
 * The core pipeline replays an access whose stage-2 line, or the line of the
   way it chose as a victim, matches a busy line.
+
+The stop keeps this hold per group of lines (line address bits 5 to 1, 32
+groups per ring), not per line, so a request also waits behind data messages
+of the other lines of its group. A held request is injected at most 2N cycles
+after the last data message of its group left the stop. The group's hold ends
+in the cycle after that injection, and the request then waits at most 2N - 1
+cycles for a slot, like any ready message.
+
+The group can stay busy for as long as other agents keep asking this stop for
+data of the group's lines, and no bound follows from the queue depth and the
+injection bound alone. Every read of a line this stop holds with P and at
+least two tokens draws a data answer, and the tokens that the readers later
+return can be absorbed here again, so the answers can go on without end. The
+queue bounds only how many wait at once. For example, in
+``four_agents/hold_behind_data`` agent 0 answers 18 reads of six lines of one
+group at full load, and its own read of a seventh line of the group waits 177
+cycles, leaving one cycle after the last answer. A hold per line, or a hold
+behind only the data messages queued before the request, would bound the wait
+by the queue.
 
 Evictions
 ---------
