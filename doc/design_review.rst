@@ -447,3 +447,45 @@ Rows marked open are listed in the README's known issues.
        retire in issue order, and per-line order kept at issue.
      - ``four_agents/rsp_backpressure_snoop`` in the four small builds,
        ``dv/unit/core_port`` ``probe_past_held`` (known issues)
+   * - F30
+     - A ring stop finds errors on both subrings in two cycles running. The
+       data subring's error owed from the first cycle is overwritten by the
+       second cycle's, so its kind can be missing from ``ERR_STATUS``. The
+       MSHR file loses an owed unexpected message the same way, and the core
+       port drops a writeback error found beside a probe-answer error.
+     - moderate
+     - Every unit sends one registered event a cycle with a mask of every
+       kind it found and the address of the one it offers for capture. The
+       register block ORs the masks into ``ERR_STATUS``, and the interface
+       page states which error of one cycle is captured.
+     - ``four_agents/spec_err_three_kinds``, ``dv/unit/regs``
+       ``error_masks``, ``dv/unit/mshr_file`` ``error_masks``,
+       ``dv/unit/ring_stop`` directed and random
+   * - F31
+     - A local request is held while any data message of its line group is
+       queued at its stop. Other agents' reads of this stop's lines of the
+       group can keep such messages queued, so the request has no bound of
+       its own on its wait.
+     - moderate
+     - Open. The protocol chapter states the bound that does hold, 2N cycles
+       after the group's last queued data message leaves, and why nothing
+       tighter follows from the queue depth and the injection bound. A hold
+       per line, or behind only the messages queued before the request,
+       changes the MSHR file's request injection and the outbound queue,
+       which are being retimed.
+     - ``four_agents/hold_behind_data`` and the same test in the other
+       builds with more than one agent
+   * - F32
+     - Home slots are reserved while any snooped request is in stage 0 or 1.
+       Under stores from every agent at full load in the 16-stop ring, about
+       96% of the reserved token slots and 62 to 72% of the reserved data
+       slots come back empty, and the data subrings deliver 1.21 messages
+       per cycle against 1.62 to 1.70 when only real answers reserve.
+     - moderate
+     - Open. Reserving from the stage-1 decision alone lets a home slot that
+       passes in the arrival cycle go by, so the full-load bound becomes
+       2N + 1 = 33 cycles against a target of 32. The guess stays until
+       stage 0 has an exact sign of an answer or the answer path gains a
+       cycle. The figures are in the protocol chapter.
+     - ``full_ring_small/slot_use``, ``full_ring/slot_use``, and the same
+       test on a copy of the design that reserves only for answers

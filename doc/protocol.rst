@@ -385,6 +385,55 @@ is that a guess for a request that draws no answer keeps the home slot empty
 until it passes again, and under heavy request traffic the home slots are
 reserved more often than they are used.
 
+The cost was measured by ``full_ring_small/slot_use``, which counts the
+reserved home slots that come back to their agent stop and those that leave
+it empty again, at full background load on the data subrings. We compared it
+with a copy of the design that reserves only from the stage-1 decision that
+an answer exists. The figures are per ring (ring 0, ring 1) and come from the
+second simulator with seed 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - phase
+     - reservation
+     - token slots passing empty
+     - data slots passing empty
+     - data messages delivered per cycle
+   * - agent 0 answers 26 reads, one at a time
+     - in stage 0 or 1 (the design)
+     - 47 of 47, none
+     - 47 of 73, none
+     - 1.895, 2.000
+   * - the same
+     - only for an answer
+     - none
+     - 0 of 26, none
+     - 1.968, 2.000
+   * - every agent stores to a pool of 32 lines, 1000 cycles
+     - in stage 0 or 1 (the design)
+     - 407 of 421, 389 of 406
+     - 327 of 456, 282 of 456
+     - 1.206, 1.218
+   * - the same
+     - only for an answer
+     - 30 of 30, 26 of 26
+     - 72 of 167, 73 of 190
+     - 1.622, 1.704
+
+The full-size ring (``full_ring/slot_use``, with the guess) gives the same
+picture: 48 of 74 reserved data slots pass empty in the first phase, and in
+the second 93 to 98% of the token and 61 to 69% of the data reservations, with
+1.198 and 1.193 data messages delivered per cycle.
+
+Under heavy request traffic the guess reserves nearly every passage of every
+agent's home slots, and the data subrings deliver about a quarter fewer
+messages. The answers of the first phase took at most 27 cycles in both
+versions. We still reserve on the guess, because reserving from stage 1 lets
+a home slot that passes in the request's arrival cycle go by, and the answer
+can then take 2N + 1 = 33 cycles. Dropping the guess needs an exact early sign
+of an answer in stage 0, or a cycle gained elsewhere on the answer path.
+
 Slot numbers come from the slot mark (see ``interface.rst``, section Ring).
 Stop 0 sets ``mark`` on the slot it drives in its first cycle after reset,
 and every stop aligns its slot counter when the marked slot arrives and

@@ -480,6 +480,15 @@ Four agents (``dv/top/four_agents``)
        eviction delay and the access offset over 48 rounds.
      - Both eviction-offer cover points of the return path are hit and every
        value is the latest.
+   * - ``hold_behind_data``
+     - Agent 0 owns six lines of one line group with every token, the other
+       agents read them all at full data load, and agent 0 misses on a
+       seventh line of the group while its answers are queued. Also in the
+       other four-agent builds, ``full_ring_small`` and ``full_ring`` and the
+       full-size option directories.
+     - Every read is answered, the request leaves after at least one answer
+       of the group that left after it was accepted, and within 2N cycles of
+       the last one. The wait is reported.
    * - ``err_token_count``, ``err_data_no_tokens``
      - Token messages with count 0, 17 to 31, and 16 with P, data messages
        with count 0 (P clear or set, clean or dirty) and 17 to 31, each sent
@@ -559,7 +568,15 @@ Full ring (``dv/top/full_ring``)
      - No answer leaves before the probe answer, and except under random load
        none leaves later than 6 cycles after it.
 
-``full_ring_small`` runs the same four tests with 16-set caches.
+   * - ``slot_use``
+     - At full data load, first agent 0 answers reads one at a time, then
+       every agent stores to a pool of 32 lines for 1000 cycles.
+     - The reads are answered within 32 cycles. For each phase, ring and
+       subring the ring monitor reports the reserved home slots that came
+       back to their agent stop, how many of them left it empty, and the
+       messages delivered per cycle. No reservation seen is a failure.
+
+``full_ring_small`` runs the same tests with 16-set caches.
 
 Unit testbenches
 ----------------
@@ -614,7 +631,17 @@ reach from the ports.
        L1's last beat and that its dirty data is in the array or forwarded.
    * - ``snoop_engine/overflow``, ``mshr_file/errors``, ``ring_stop`` directed
      - Each error kind of the unit, including two in one cycle, is raised
-       with the table's outcome.
+       with the table's outcome. Two in one cycle leave in one event with
+       both kinds, and on a tie the token subring's address.
+   * - ``mshr_file/error_masks``, ``small_error_masks``
+     - Takes on both rings in one cycle raise an overflow beside a second P,
+       two overflows on two rings and two on one ring. One event carries
+       every kind, with the address of the lowest kind and then of the first
+       take (ring 0 before ring 1, token before data).
+   * - ``regs/error_masks``
+     - Masks of several kinds from several units in one cycle, and new
+       errors in the cycle of a clear. Every kind is set and the capture
+       follows the interface page's rule.
 
 Targets
 -------
@@ -931,6 +958,15 @@ Measured figures, all from the other simulator with seed 1:
    * - 14 writers to one line
      - last store 282 cycles after the first request (target 400)
      - ``full_ring/all_writers``, ``full_ring_small/all_writers``
+   * - local read held behind its group's data answers, full load
+     - 177 cycles behind 18 answers, leaving 1 cycle after the last (bound
+       2N = 12)
+     - ``four_agents/hold_behind_data``
+   * - reserved home slots passing empty, stores from every agent at full
+       load, 16 stops
+     - token 93 to 98%, data 61 to 72%, data messages delivered 1.19 to 1.22
+       per cycle per ring
+     - ``full_ring/slot_use``, ``full_ring_small/slot_use``
 
 Not covered yet
 ---------------

@@ -134,8 +134,13 @@ and reports them without failing.
   `dv/unit/core_port` `probe_past_held`). Every prober matches done pulses to
   its probes in asking order, so the fix needs tagged done pulses.
 - Home slots are reserved while any snooped request is in snoop stage 0 or
-  1, before the stop knows whether it must answer, so under heavy request
-  traffic home slots are often reserved and left empty.
+  1, before the stop knows whether it must answer. With every agent storing
+  at full load (`full_ring_small/slot_use`), 62 to 72% of the reserved data
+  slots and 96% of the token slots come back empty, and the data subrings
+  deliver 1.21 messages per cycle against 1.62 to 1.70 when only real answers
+  reserve. Reserving only for answers would raise the full-load answer bound
+  to 33 cycles, past the 32-cycle target, so the guess stays for now (see
+  the protocol chapter, home-slot reservation).
 - The `ERR_MERGE_OVERFLOW` case of a snoop answer that would gather more
   than 16 tokens from the tags, a victim entry and returns is tested only by
   the snoop engine's bench.
@@ -144,9 +149,13 @@ and reports them without failing.
   snoop's answer carries tokens only; and a data read moved to the victim
   buffer does not take the victim entry's dirty bit, which could send dirty
   data marked clean. No test has shown either.
-- The hold on local requests behind queued data works on 32 line groups, so a
-  request can wait behind another line's data message; the wait has no
-  stated bound.
+- A local request held behind queued data of its line group leaves within
+  2N cycles of the group's last queued data message (`hold_behind_data`,
+  177 cycles behind 18 answers in `four_agents`), but other agents' reads can
+  keep that group's answers coming, so the wait has no bound of its own. A
+  hold per line, or behind only the messages queued before the request,
+  would bound it; both change the MSHR file's request injection and the
+  outbound queue, which are being retimed.
 - A return that finds no return-buffer room adds a revolution to the
   injection bound (a limit of the protocol).
 - Line and branch coverage and formal proofs are not built yet. `.ci/run`
