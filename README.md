@@ -150,8 +150,9 @@ and reports them without failing.
   buffer does not take the victim entry's dirty bit, which could send dirty
   data marked clean. No test has shown either.
 - A local request held behind queued data of its line group leaves within
-  2N cycles of the group's last queued data message (`hold_behind_data`,
-  177 cycles behind 18 answers in `four_agents`), but other agents' reads can
+  2N cycles of the group's last queued data message (`hold_behind_data`:
+  177 cycles behind 18 answers in `four_agents`, 2,381 cycles behind 77 in
+  `full_ring`), but other agents' reads can
   keep that group's answers coming, so the wait has no bound of its own. A
   hold per line, or behind only the messages queued before the request,
   would bound it; both change the MSHR file's request injection and the
