@@ -959,9 +959,9 @@ Measured figures, all from the other simulator with seed 1:
      - last store 282 cycles after the first request (target 400)
      - ``full_ring/all_writers``, ``full_ring_small/all_writers``
    * - local read held behind its group's data answers, full load
-     - 177 cycles behind 18 answers, leaving 1 cycle after the last (bound
-       2N = 12)
-     - ``four_agents/hold_behind_data``
+     - 177 cycles behind 18 answers on 6 stops, 2,381 cycles behind 77 on
+       16, each leaving 1 cycle after the last answer (bound 2N)
+     - ``four_agents/hold_behind_data``, ``full_ring/hold_behind_data``
    * - reserved home slots passing empty, stores from every agent at full
        load, 16 stops
      - token 93 to 98%, data 61 to 72%, data messages delivered 1.19 to 1.22
