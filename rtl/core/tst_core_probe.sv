@@ -376,7 +376,7 @@ module tst_core_probe #(
 
       if (rsp_take) begin
         if (!second_beat_q && !answer_pending) begin
-          error_o <= '{valid: 1'b1, kind: ERR_L1_PROTOCOL, addr: '0};
+          error_o <= error_of(ERR_L1_PROTOCOL, '0);
         end else if (!second_beat_q) begin
           entry_q[answer_idx].had_copy <= probe_rsp_i.had_copy;
           entry_q[answer_idx].dirty <= probe_rsp_i.dirty;
@@ -395,7 +395,7 @@ module tst_core_probe #(
             second_beat_q <= 1'b1;
           end
           if (probe_rsp_i.dirty == probe_rsp_i.last) begin
-            error_o <= '{valid: 1'b1, kind: ERR_L1_PROTOCOL, addr: answer.addr};
+            error_o <= error_of(ERR_L1_PROTOCOL, answer.addr);
           end
         end else begin
           beat_valid_q <= 1'b1;
@@ -406,7 +406,7 @@ module tst_core_probe #(
           asked_q[answer_idx] <= 1'b0;
           second_beat_q <= 1'b0;
           if (!probe_rsp_i.last) begin
-            error_o <= '{valid: 1'b1, kind: ERR_L1_PROTOCOL, addr: answer.addr};
+            error_o <= error_of(ERR_L1_PROTOCOL, answer.addr);
           end
         end
       end

@@ -159,14 +159,24 @@ and reports them without failing.
   arrives about 120 ps late through the tree. The SDC's port delays must
   follow the clock tree before hold at the ports can be judged.
 - Home slots are reserved while any snooped request is in snoop stage 0 or
-  1, before the stop knows whether it must answer, so under heavy request
-  traffic home slots are often reserved and left empty.
+  1, before the stop knows whether it must answer. With every agent storing
+  at full load (`full_ring_small/slot_use`), 62 to 72% of the reserved data
+  slots and 96% of the token slots come back empty, and the data subrings
+  deliver 1.21 messages per cycle against 1.62 to 1.70 when only real answers
+  reserve. Reserving only for answers would raise the full-load answer bound
+  to 33 cycles, past the 32-cycle target, so the guess stays for now (see
+  the protocol chapter, home-slot reservation).
 - The `ERR_MERGE_OVERFLOW` case of a snoop answer that would gather more
   than 16 tokens from the tags, a victim entry and returns is tested only by
   the snoop engine's bench.
-- The hold on local requests behind queued data works on 32 line groups, so a
-  request can wait behind another line's data message; the wait has no
-  stated bound.
+- A local request held behind queued data of its line group leaves within
+  2N cycles of the group's last queued data message (`hold_behind_data`:
+  177 cycles behind 18 answers in `four_agents`, 2,381 cycles behind 77 in
+  `full_ring`), but other agents' reads can
+  keep that group's answers coming, so the wait has no bound of its own. A
+  hold per line, or behind only the messages queued before the request,
+  would bound it; both change the MSHR file's request injection and the
+  outbound queue, which are being retimed.
 - A return that finds no return-buffer room adds a revolution to the
   injection bound (a limit of the protocol).
 - The coverage figures are partial and the probe service has no formal
