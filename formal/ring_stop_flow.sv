@@ -103,9 +103,11 @@ module ring_stop_flow (
   assign tokens_ret = count(ret_o.valid, ret_o.tokens);
   assign arrivals = 2'(ring_tok_i.valid) + 2'(ring_data_i.valid);
 
-  // The arrival cycle as seen one cycle later
+  // The arrival cycle as seen one cycle later, when its error event is reported
+  logic         error_now;
+  assign error_now = error_o.kinds != '0;
+
   logic         checking_q;
-  logic         error_q;
   logic   [7:0] tokens_in_q;
   logic   [7:0] tokens_ret_q;
   logic   [1:0] arrivals_q;
@@ -119,7 +121,6 @@ module ring_stop_flow (
 
   always_ff @(posedge clk_i) begin
     checking_q      <= rst_ni;
-    error_q         <= error_o.valid;
     tokens_in_q     <= tokens_in;
     tokens_ret_q    <= tokens_ret;
     arrivals_q      <= arrivals;
@@ -161,14 +162,14 @@ module ring_stop_flow (
       // Both subrings and the return buffer
       assert (outcomes <= 3'(arrivals_q));
       assert (tokens_out <= tokens_in_q);
-      assert (error_q || outcomes == 3'(arrivals_q));
-      assert (error_q || tokens_out == tokens_in_q);
+      assert (error_now || outcomes == 3'(arrivals_q));
+      assert (error_now || tokens_out == tokens_in_q);
     end
   end
 
   // The interesting cases occur without an error
   always_comb begin
-    if (checking_q && rst_ni && !error_q) begin
+    if (checking_q && rst_ni && !error_now) begin
       cover (take_data_o.valid && take_data_o.copy && take_tok_o.valid);
       cover (ret_q && tok_valid_q && data_valid_q && tok_injected_q);
       cover (data_whole && take_data_o.prio && data_injected_q);

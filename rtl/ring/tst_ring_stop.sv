@@ -729,7 +729,7 @@ module tst_ring_stop #(
 
   a_arrival_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !error_o.valid |=> check_outcomes == 3'($past(
+    error_d.kinds == '0 |=> check_outcomes == 3'($past(
       check_arrivals
   )))
   else
@@ -737,7 +737,7 @@ module tst_ring_stop #(
 
   a_tokens_balance :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !error_o.valid |=> check_tokens_out == $past(
+    error_d.kinds == '0 |=> check_tokens_out == $past(
       check_tokens_in
   ))
   else $error("tst_ring_stop: %0d tokens in, %0d out", $past(check_tokens_in), check_tokens_out);
