@@ -279,9 +279,13 @@ def main():
     busy = {"build": 0, "test": 0, "turn": 0}
     queued = itertools.count()
 
+    # A build starts only while the builds already running leave it its jobs,
+    # because a ring's C++ compilers take close to a gigabyte each and more
+    # than one build per core runs the machine out of memory
     def build(sim, directory):
         jobs = compile_jobs(directory)
         with cores:
+            cores.wait_for(lambda: busy["build"] == 0 or busy["build"] + jobs <= args.jobs)
             busy["build"] += jobs
         try:
             return compile_directory(sim, directory, build_root, args.compile_timeout, jobs)
