@@ -4,6 +4,7 @@
   // A snoop answer that decided to read the array and whose way is captured
   // by a victim entry before the read reads the victim buffer instead. The
   // cover point counts such moved reads at every agent.
+`ifndef TST_GATE_LEVEL
   for (genvar stop = 0; stop < MaxStops; stop++) begin : g_moved_cover
     if (stop < Stops && AgentMask[stop]) begin : g_agent
       for (genvar ring = 0; ring < MaxRings; ring++) begin : g_ring
@@ -20,6 +21,7 @@
       end
     end
   end
+`endif
 
   // A line taken back and evicted after a token answer whose probe waits
   //
