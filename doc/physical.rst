@@ -101,8 +101,10 @@ Results
 The pass criteria are: every net routed, no DRC violation from the router,
 and no negative setup slack at ``WC`` or hold slack at ``BC`` at 333 MHz.
 
-The 16-set build has not been laid out to the end. Both attempts ran on a
-machine shared with seven other jobs, at a load of 60 to 100 on 8 cores.
+The 16-set build has not been laid out cleanly. The first two attempts ran
+on a machine shared with seven other jobs, at a load of 60 to 100 on 8 cores.
+The third ran ``make pnr`` with 4 cores on the RTL of this version, whose
+synthesis gives worst slack -492 ps at the slow corner and 282,641 cells.
 
 .. list-table::
    :header-rows: 1
@@ -124,6 +126,15 @@ machine shared with seven other jobs, at a load of 60 to 100 on 8 cores.
        standard cells and 13,572 um2 of macros), utilization 45%. The
        floorplan's timing (setup -52,320 ps, hold -49.6 ps) is before
        placement and buffering and says nothing about the layout.
+   * - 3
+     - the final report (``6_report``), after 54 minutes: detailed routing
+       left 428 violations (106 shorts, 164 metal spacing, 95 and 50 end of
+       line, 5 cut spacing, 6 dead ends, 2 corner spacing), and extraction
+       refused the layout with 125 faults, so there is no sign-off timing
+       and ``syn/pnr_report.py`` fails on the missing summary
+     - after global route at ``WC``: setup -103.9 ps, hold -609.0 ps; cell
+       area 65,389 um2 (51,817 um2 of standard cells, 13,572 um2 of macros)
+       on the 350 x 350 um die
 
 To have the flow, its hooks and the table script tried end to end on a
 block that fits the machine's present load, one unit at full size is laid out

@@ -44,10 +44,15 @@ is ASAP7.
   non-stalling snoop pipeline per ring.
 - Tag and state arrays in masked 1R1W register-file macros, duplicated for
   core and snoop lookups; only the pseudo-LRU bits are flops.
+- A probe service that sends the L1 the oldest probe whose line has no
+  response on its way, so a held `core_rsp` delays only the probes of its own
+  line. Every probe carries its prober's tag and completes out of order.
 - APB registers (ID, configuration, error status, mask and capture, event
   counters) and `irq_o`; the C header is `sw/tst_l2c_regs.h`. Malformed ring
-  messages are removed by the first agent stop, and every error kind of
-  `doc/interface.rst` has its own top-level test.
+  messages are removed by the first agent stop. Every unit reports all the
+  error kinds it finds in a cycle as one event, so no error is delayed or
+  lost, and every error kind of `doc/interface.rst` has its own top-level
+  test.
 
 ## Documents
 
@@ -64,17 +69,19 @@ is ASAP7.
 ## Building and testing
 
 The test command is `make test`. It compiles every test directory under `dv/`
-(a directory with a `tests.list`) in Verilator and in the second simulator and
-runs each test; `dv/known_issues.list` names tests known to fail, which run and
-are reported without failing the suite. The top-level directories cover the
-eight builds:
+that has a `tests.list` in Verilator and in the second simulator and runs each
+test. `dv/known_issues.list` names tests known to fail, which run and are
+reported without failing the suite. `make regress` runs the same tests and,
+in addition, those of every `regress.list` (more seeds of the random tests
+and the full-size option builds). It is the release regression and stays out
+of CI. The top-level directories cover the eight builds:
 
 | rings | exclusive grant | sets | test directories |
 |---|---|---|---|
 | 2 | on | 512 | `one_agent`, `full_ring` (14 agents, second simulator only) |
-| 1 | on | 512 | `full_size_one_ring` (second simulator only) |
-| 2 | off | 512 | `full_size_no_exclusive` (second simulator only) |
-| 1 | off | 512 | `full_size_one_ring_no_exclusive` (second simulator only) |
+| 1 | on | 512 | `full_size_one_ring` (`make regress`, second simulator only) |
+| 2 | off | 512 | `full_size_no_exclusive` (`make regress`, second simulator only) |
+| 1 | off | 512 | `full_size_one_ring_no_exclusive` (`make regress`, second simulator only) |
 | 2 | on | 16 | `four_agents`, `full_ring_small` |
 | 1 | on | 16 | `four_agents_one_ring` |
 | 2 | off | 16 | `four_agents_no_exclusive` |
@@ -82,20 +89,25 @@ eight builds:
 
 A full-size four-agent ring takes about 300 CPU seconds to build in
 Verilator, so the full-size option directories run in the second simulator
-and the same options run in both simulators with 16 sets. Other targets:
-`make lint` (Verilator `-Wall` and slang on all eight builds), `make elab`
-(the synthesis tool's checks for latches, loops and drivers, on all eight),
-`make coverage` (line, branch and cover point coverage of the Verilator runs,
-merged and checked against 90% per unit, see `doc/test_plan.rst`),
-`make mutants` (planted test bugs,
-`dv/mutants/mutants.tsv`), `make formal` (SymbiYosys proofs in `formal/`,
-listed in `doc/test_plan.rst`), `make model` (the Murphi models, outside CI),
-`make synth` (full-size synthesis and timing at the slow corner), `make pnr`
-(synthesis and layout of the 16-set build, then the table of its reports),
-`make equiv` (the routed netlist against its RTL) and `make gates` (a
-top-level test on the full-size netlist from `make synth`). The last three
-are release checks and stay out of CI. `.ci/run` runs lint, elab, test, coverage, formal
-and mutants. The tools behind each target are listed in `tools/README.rst`.
+only, and the same options run in both simulators with 16 sets.
+
+| target | what it does | in CI |
+|---|---|---|
+| `make lint` | Verilator `-Wall` and slang on all eight builds, and the formatter check of every RTL file against `lint/verible_format.flags` | yes |
+| `make elab` | the synthesis tool's checks for latches, loops and drivers, on all eight builds | yes |
+| `make test` | the tests of every `tests.list`, in both simulators | yes |
+| `make coverage` | merges the line, branch and cover point counts of `make test`'s Verilator runs and checks 90% per unit (`doc/test_plan.rst`, Coverage) | yes |
+| `make formal` | the SymbiYosys proofs in `formal/` (`doc/test_plan.rst`, Formal proofs) | yes |
+| `make mutants` | planted test bugs of `dv/mutants/mutants.tsv` against their units' tests | yes |
+| `make regress` | `make test` plus every `regress.list` | no |
+| `make model` | the Murphi models of the protocol and the snoop pipeline | no |
+| `make synth` | full-size synthesis and timing at the slow corner | no |
+| `make pnr`, `make pnr-unit UNIT=...` | synthesis and layout of the 16-set build, or of one unit at full size, then the table of the layout's reports (`doc/physical.rst`) | no |
+| `make equiv` | the routed netlist against its RTL | no |
+| `make gates` | a top-level test on the full-size netlist from `make synth`, started from unknown values | no |
+
+`.ci/run` installs what it needs and runs the six CI targets. The tools behind
+each target are listed in `tools/README.rst`.
 
 ## Measured results
 
@@ -118,21 +130,30 @@ requirements'.
 | 14 agents store to one line, last store done | 400 cycles | 282 cycles, zero retries | `full_ring/all_writers`, `full_ring_small/all_writers` |
 | protocol models, every property | pass | pass, 171,160 and 324,402 states | `make model` |
 | line and branch coverage of the RTL | 90% per unit and in total | partial: six unit testbenches give 100% of line points and 98.7% of branch points, every one of the six units above 94%; mshr, snoop and the top-level runs not yet merged | `make coverage TEST_DIRS=...` |
-| full-size synthesis at the slow corner, 333 MHz | slack >= 0 | worst slack -621 ps, total negative slack -6,199 ns, 376,597 cells, 62,402 registers (missed) | `make synth` |
-| layout of the 16-set build (284,419 cells): routed, no router DRC, no negative setup slack at WC or hold slack at BC, 333 MHz | pass | not reached: two attempts, the second ended by the machine's out-of-memory killer in global placement (`doc/physical.rst`) | `make pnr` |
+| full-size synthesis at the slow corner, 333 MHz | slack >= 0 | worst slack -686 ps, total negative slack -6,182 ns, 18,059 failing endpoints, 379,951 cells, 62,297 registers (missed) | `make synth` |
+| layout of the 16-set build (282,641 cells): routed, no router DRC, no negative setup slack at WC or hold slack at BC, 333 MHz | pass | missed after three attempts: the best reached detailed routing with 428 router DRC violations (106 shorts), and extraction refused it, so there is no sign-off timing; after global route setup -103.9 ps and hold -609.0 ps at WC (`doc/physical.rst`) | `make pnr` |
 | layout of the ring stop at full size (7,279 cells), same criteria | pass | routed, 0 DRC, setup +125.1 ps at WC and +549.4 ps at BC, hold -143.0 ps at WC and -106.8 ps at BC (missed), 1,480 um2 on a 72 x 72 um die | `make pnr-unit UNIT=ring` |
-| equivalence of the routed 16-set netlist to its RTL | exit 0 | not run, no routed netlist; the synthesized 16-set netlist gave exit 2 (no answer) after 42 minutes, ended by the out-of-memory killer | `make equiv` |
+| equivalence of the routed 16-set netlist to its RTL | exit 0 | not run, no clean routed netlist; the synthesized 16-set netlist gave exit 2 (no answer) after 42 minutes, ended by the out-of-memory killer | `make equiv` |
 | equivalence of the routed ring stop to its RTL | exit 0 | exit 0 (equivalent), 30 s | `make equiv UNIT=ring` |
 | equivalence of the synthesized ring stop to its RTL | exit 0 | exit 0 (equivalent), 3 min 46 s | `make equiv UNIT=ring EQUIV_NETLIST=build/pnr_ring/synth/tst_ring_stop.v` |
-| full-size netlist, one top-level test from X (`read_miss`, `hit_latency`) | TEST PASSED, every control output known after reset | both passed, control outputs known on all 890 and 1,068 cycles after reset, hit latency 8 cycles | `make gates` |
+| full-size netlist of this version, one top-level test from X (`read_miss`, `hit_latency`) | TEST PASSED, every control output known after reset | both passed, control outputs known on all 890 and 1,068 cycles after reset, hit latency 8 cycles | `make gates` |
 
 The layout table printed by `syn/pnr_report.py` for the ring stop, with the
-commands of `make pnr-unit UNIT=ring` run one at a time (`make pnr` has not
-yet produced one for the 16-set build):
+commands of `make pnr-unit UNIT=ring` run one at a time (`make pnr` produced
+none for the 16-set build, whose final report is missing):
 
 | layout | routed | DRC | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | cell area (um2) | die (um) | runtime (min) | met |
 | ------ | ------ | --- | ------------- | ------------ | ------------- | ------------ | --------------- | -------- | ------------- | --- |
 | ring   | yes    | 0   | 125.1         | -143.0       | 549.4         | -106.8       | 1,480           | 72 x 72  | 15            | no  |
+
+## Release status
+
+This version is not release 1.0. A release needs every feature built and
+tested, no known data corruption or hang, `make synth` and `make pnr` meeting
+the clock, coverage and proofs passing, and `make regress` passing. What holds
+it back is in the list below: the missed clock at synthesis and in layout, the
+unbounded wait of a local request behind its line group's data answers, and
+the home slots reserved on a guess.
 
 ## Known issues
 
@@ -140,24 +161,37 @@ Each line is a failing test, a missed target, a weakness or a part not yet
 built. Failing tests are also in `dv/known_issues.list`, so `make test` runs
 and reports them without failing.
 
-- Full-size synthesis misses 333 MHz: worst slack -621 ps and total negative
-  slack -6,199 ns from `make synth` (from -1,075 ps and -18,306 ns in the
-  previous version). The worst path starts at the ring request inputs and runs
-  through snoop stage 0, the MSHR file's push gate, the outbound queue's
-  grant and the issue window's same-cycle data read into the data banks'
-  arbitration (46 logic levels). Reading a pushed line one cycle after it
-  enters the window would cut it at the cost of about a cycle per data
-  hand-on. Next come the issue window's stage 0 and 1 checks into the slot
-  pick (about -570 ps) and the MSHR entry's hand-on decision.
-- The layout of the 16-set build (`make pnr`) has not reached the end: the
-  second attempt was ended by the out-of-memory killer in global placement
-  on the shared machine. With no routed netlist, its equivalence check
-  (`make equiv`) has not run either. See `doc/physical.rst`.
+- Full-size synthesis misses 333 MHz: worst slack -686 ps, total negative
+  slack -6,182 ns and 18,059 failing endpoints over 379,951 cells and 62,297
+  registers (84 macros) from `make synth` on this version. The worst paths
+  still start at the ring request inputs and run through snoop stage 0, the
+  local-order holds and the MSHR file's request injection into the MSHR
+  entries' views and the data banks' address registers. Two further
+  restructurings were tried and not landed: letting the ring inputs reach only
+  the stop's own arrival-cycle decision, with snoop stage 1 ordered after the
+  cycle's local actions and data reads started one cycle later, gave worst
+  slack -730 ps and then -722 ps (total -5,152 ns and -4,509 ns) with the
+  worst path moved to the MSHR push into the outbound queue's grant and open
+  table, and it changed the ordering that the ring stop and MSHR file unit
+  benches rely on. Registering the MSHR entries' push descriptors and the
+  issue window's token-go effects are the next steps.
+- The layout of the 16-set build (`make pnr`) misses after three attempts.
+  The best ran to the final report with 428 router DRC violations (106
+  shorts), which extraction refused, so `syn/pnr_report.py` has no summary to
+  read and there is no sign-off timing; after global route setup was
+  -103.9 ps and hold -609.0 ps at WC. With no clean routed netlist, its
+  equivalence check (`make equiv`) has not run. See `doc/physical.rst`.
 - The routed ring stop misses hold by 143 ps at WC and 107 ps at BC on paths
   from the ring inputs straight into take registers: the ports' minimum
   input delays count from the ideal clock edge while the registers' clock
   arrives about 120 ps late through the tree. The SDC's port delays must
   follow the clock tree before hold at the ports can be judged.
+- A local request held behind queued data of its line group leaves within
+  2N cycles of the group's last queued data message (`hold_behind_data`:
+  177 cycles behind 18 answers in `four_agents`, 2,381 cycles behind 77 in
+  `full_ring`), but other agents' reads can keep that group's answers coming,
+  so the wait has no bound of its own. A hold per line, or behind only the
+  messages queued before the request, would bound it.
 - Home slots are reserved while any snooped request is in snoop stage 0 or
   1, before the stop knows whether it must answer. With every agent storing
   at full load (`full_ring_small/slot_use`), 62 to 72% of the reserved data
@@ -166,21 +200,14 @@ and reports them without failing.
   reserve. Reserving only for answers would raise the full-load answer bound
   to 33 cycles, past the 32-cycle target, so the guess stays for now (see
   the protocol chapter, home-slot reservation).
+- While four probes wait for held responses of their lines, the probe service
+  takes no further probe until the L1 accepts one of those responses
+  (`doc/interface.rst`, section Probes).
+- The probe service has no formal proof: its proof of one done pulse per
+  probe stayed undecided after about 180 CPU seconds and is not in
+  `make formal`. Its rules are concurrent assertions that run in every test.
 - The `ERR_MERGE_OVERFLOW` case of a snoop answer that would gather more
   than 16 tokens from the tags, a victim entry and returns is tested only by
   the snoop engine's bench.
-- A local request held behind queued data of its line group leaves within
-  2N cycles of the group's last queued data message (`hold_behind_data`:
-  177 cycles behind 18 answers in `four_agents`, 2,381 cycles behind 77 in
-  `full_ring`), but other agents' reads can
-  keep that group's answers coming, so the wait has no bound of its own. A
-  hold per line, or behind only the messages queued before the request,
-  would bound it; both change the MSHR file's request injection and the
-  outbound queue, which are being retimed.
 - A return that finds no return-buffer room adds a revolution to the
   injection bound (a limit of the protocol).
-- The coverage figures are partial and the probe service has no formal
-  proof. `.ci/run`
-  on a clean clone (lint, elab, 740 tests and checks over the eight builds,
-  30 mutants) passed in 18 to 24 minutes on 8 cores in the last two runs, so
-  CI is well past the ten-minute aim of the per-landing checks.
