@@ -71,7 +71,7 @@ def stale_directories(directories, build_root):
 
 def verilator_directories(only):
     found = {}
-    for directory, tests in run_tests.discover(only).items():
+    for directory, tests in run_tests.discover(only, ["tests.list"]).items():
         skip = ROOT / directory / "skip_simulators"
         if skip.exists():
             names = [line.split("#", 1)[0].strip() for line in skip.read_text().splitlines()]

@@ -95,7 +95,8 @@ def build_and_run(sim, tree, key, jobs, compile_timeout, timeout):
     out.mkdir(parents=True, exist_ok=True)
     command = run_tests.expand(sim.compile_cmd, files=f"{tests[0].directory}/files.f", out=out,
                                jobs=jobs)
-    if run_tests.run_logged(command, out / "compile.log", compile_timeout, cwd=tree) != 0:
+    code, _ = run_tests.run_logged(command, out / "compile.log", compile_timeout, cwd=tree)
+    if code != 0:
         return "build-error", 0.0
     total = 0.0
     for test in tests:
@@ -103,7 +104,7 @@ def build_and_run(sim, tree, key, jobs, compile_timeout, timeout):
                                    seed=test.seed, plusargs=test.plusargs)
         log_path = out / f"{test.name}.log"
         start = time.monotonic()
-        code = run_tests.run_logged(command, log_path, timeout, cwd=tree)
+        code, _ = run_tests.run_logged(command, log_path, timeout, cwd=tree)
         total += time.monotonic() - start
         if code is None:
             return "timeout", total
