@@ -1060,8 +1060,12 @@ Design review findings
 Status
 ------
 
-The table gives the result of the last run of ``.ci/run`` on this version.
-Every failing test is listed with its reason in ``dv/known_issues.list``.
+The table gives the result of one run of ``.ci/run`` on a clean clone of this
+version, pinned to 6 of the machine's 8 cores. Every test passed in both
+simulators and ``dv/known_issues.list`` is empty. The coverage and mutant
+targets of that run failed on two script faults (both scripts still called
+the test runner's helpers with their old arguments); the fixed scripts were
+then run on the same build and results, and their figures are below.
 
 .. list-table::
    :header-rows: 1
@@ -1073,30 +1077,30 @@ Every failing test is listed with its reason in ``dv/known_issues.list``.
      - 21 of 21 pass
      - 21 of 21 pass
    * - ``four_agents``
-     - 76 of 77 pass, ``rsp_backpressure_snoop`` fails
-     - 76 of 77 pass, ``rsp_backpressure_snoop`` fails
+     - 81 of 81 pass
+     - 81 of 81 pass
    * - ``four_agents_one_ring``
-     - 41 of 42 pass, as above
-     - 41 of 42 pass, as above
+     - 46 of 46 pass
+     - 46 of 46 pass
    * - ``four_agents_no_exclusive``
-     - 40 of 41 pass, as above
-     - 40 of 41 pass, as above
+     - 45 of 45 pass
+     - 45 of 45 pass
    * - ``four_agents_one_ring_no_exclusive``
-     - 31 of 32 pass, as above
-     - 31 of 32 pass, as above
-   * - ``full_size_one_ring``, ``full_size_no_exclusive``,
-       ``full_size_one_ring_no_exclusive``
-     - not built (``skip_simulators``)
-     - 19 of 19 pass in each
+     - 45 of 45 pass
+     - 45 of 45 pass
    * - ``full_ring``
      - not built (``skip_simulators``)
-     - 5 of 5 pass
+     - 7 of 7 pass
    * - ``full_ring_small``
-     - 5 of 5 pass
-     - 5 of 5 pass
+     - 7 of 7 pass
+     - 7 of 7 pass
    * - unit testbenches under ``dv/unit/``
-     - 102 of 103 pass, ``core_port/probe_past_held`` fails
-     - 102 of 103 pass, ``core_port/probe_past_held`` fails
+     - 107 of 107 pass
+     - 107 of 107 pass
+   * - ``full_size_one_ring``, ``full_size_no_exclusive``,
+       ``full_size_one_ring_no_exclusive`` and the ``regress.list`` seeds
+     - not run (``make regress``)
+     - not run (``make regress``)
 
 Measured figures, all from the other simulator with seed 1:
 
@@ -1234,11 +1238,9 @@ Figures
 Note that Verilator gives continuous assignments no point, so the figures
 cover the procedural blocks (``always_comb``, ``always_ff`` and functions).
 
-The figures below were measured by ``make coverage TEST_DIRS=...`` over the
-six unit testbenches that finished (68 runs), on a machine whose load kept
-the other directories from building in time. They are partial, so the
-target reports them and fails. ``mshr`` and ``snoop`` have no figures yet,
-and the top-level directories have not been merged.
+The figures below were measured by ``make coverage`` over the 352 Verilator
+runs of ``make test`` in 14 directories, in the clean-clone run of the
+Status section.
 
 .. list-table::
    :header-rows: 1
@@ -1247,38 +1249,38 @@ and the top-level directories have not been merged.
      - line points hit
      - branch points hit
    * - core
-     - 167 of 167 (100%)
-     - 219 of 222 (98.6%)
+     - 179 of 179 (100%)
+     - 222 of 224 (99.1%)
    * - data
      - 33 of 33 (100%)
      - 32 of 32 (100%)
    * - evict
      - 42 of 42 (100%)
-     - 51 of 54 (94.4%)
-   * - regs
-     - 30 of 30 (100%)
-     - 30 of 30 (100%)
-   * - ring
-     - 36 of 36 (100%)
      - 54 of 54 (100%)
+   * - mshr
+     - 94 of 94 (100%)
+     - 199 of 202 (98.5%)
+   * - regs
+     - 29 of 29 (100%)
+     - 28 of 28 (100%)
+   * - ring
+     - 34 of 34 (100%)
+     - 54 of 54 (100%)
+   * - snoop
+     - 128 of 128 (100%)
+     - 189 of 190 (99.5%)
    * - tag
      - 75 of 75 (100%)
      - 58 of 58 (100%)
-   * - total of these runs
-     - 385 of 385 (100%)
-     - 452 of 458 (98.7%)
+   * - total, with ``rtl/lib``
+     - 617 of 617 (100%)
+     - 846 of 852 (99.3%)
 
-The six branches never taken are three checks in ``tst_evict`` that raise
-``ERR_UNEXPECTED_MESSAGE`` when a probe done, a capture done or a claim
-arrives for an entry that does not wait for it, the refilled-entry
-branches of ``tst_core_wb`` and the arm of ``tst_core_hit_pipe``'s stage 3
-that finds neither a hit nor a victim way. Whether the top-level tests reach
-the last three will show once their data is merged. The evict checks guard
-the contract between units of one agent and cannot be reached from its
-ports. They are not excluded yet.
-
-No cover point has been merged yet, because the covergroups are in the
-top-level testbench only.
+Every one of the 48 cover point bins was hit. The six branches never taken
+are the two refilled-entry branches of ``tst_core_wb``, three arms of
+``tst_mshr_merge`` for a take that is not valid, a copy and a take of every
+token, and the issue window's arm that frees a way on a token answer. They
+are not excluded.
 
 Cost of the instrumentation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1287,42 +1289,35 @@ Coverage is always on in the Verilator build, with assertions (``--assert``)
 as before. The C++ is built at ``-O1`` instead of Verilator's ``-Os``, and
 ``dv/coverage/coverage.vlt`` turns line coverage off for every file under
 ``dv/``, so only the RTL carries line and branch points while the
-covergroups still count. The CPU seconds below count the build with every
-compiler process it waited for (``make test`` prints them for each build and
-run). They were taken on a heavily shared machine, so the wall times mean
-little.
+covergroups still count. ``make test`` prints the CPU seconds of every build
+and run. In the run of the Status section the Verilator builds took 7,408
+CPU s, their runs 1,290 CPU s and the other simulator's runs 6,115 CPU s.
 
 .. list-table::
    :header-rows: 1
 
-   * - build
-     - Verilator's ``-Os``, no coverage
-     - ``-O1`` with coverage, testbench instrumented too
-   * - ``dv/unit/evict``
-     - 68 CPU s
-     - 51 CPU s
+   * - Verilator build
+     - CPU s
+   * - ``full_ring_small``
+     - 1,809
    * - ``dv/unit/mshr_file``
-     - over 20 CPU minutes in the testbench's class file alone, unfinished
-     - over 20 CPU minutes in the same file, unfinished
+     - 1,440
+   * - ``four_agents``, ``four_agents_no_exclusive``
+     - 834, 827
+   * - ``four_agents_one_ring_no_exclusive``, ``four_agents_one_ring``
+     - 694, 563
+   * - ``one_agent``
+     - 304
+   * - the other six unit benches
+     - 54 to 238
 
-The second column was measured before ``coverage.vlt`` took the testbench
-out of the instrumentation. The mshr testbench's classes
-(``tst_mshr_file_env``, which runs as coroutines) take nearly all of its
-build, and ``-O1`` did not shorten that file while the testbench was
-instrumented. Both builds were stopped unfinished, so whether ``-O1`` and the
-uninstrumented testbench bring the mshr and ring builds down is not measured
-yet. The other unit benches built in 59
-to 262 CPU s with coverage. The top-level builds and the ``-O1`` build
-without coverage were not measured to the end, and the unit tests run for
-well under a second, so the run-time cost of the instrumentation is not
-known yet.
+The cost against a build without coverage was not measured on an idle
+machine.
 
 Not covered yet
 ---------------
 
-The merged figures over every Verilator directory, and with them the cover
-points, have not been measured yet (see `Figures`_). The
-``ERR_MERGE_OVERFLOW`` case of a snoop answer gathering more than 16 tokens
+The ``ERR_MERGE_OVERFLOW`` case of a snoop answer gathering more than 16 tokens
 from the tags, a victim entry and returns is reached by the snoop engine's
 bench only. The eviction unit's offer paths are reached by the two directed
 evict tests and rarely by random seeds.

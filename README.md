@@ -129,7 +129,9 @@ requirements'.
 | snoop answer at full load, one agent leaving reset late | 17 cycles, the specification's bound 6 + 2N-1 for N = 6 | 5 to 10 cycles | `four_agents/proto_slot_mark`, `proto_slot_mark_stop0` |
 | 14 agents store to one line, last store done | 400 cycles | 282 cycles, zero retries | `full_ring/all_writers`, `full_ring_small/all_writers` |
 | protocol models, every property | pass | pass, 171,160 and 324,402 states | `make model` |
-| line and branch coverage of the RTL | 90% per unit and in total | partial: six unit testbenches give 100% of line points and 98.7% of branch points, every one of the six units above 94%; mshr, snoop and the top-level runs not yet merged | `make coverage TEST_DIRS=...` |
+| line and branch coverage of the RTL | 90% per unit and in total | 100% of line points and 99.3% of branch points in total (617 of 617, 846 of 852), every unit at least 98.5% of branch points, 48 of 48 cover point bins hit | `make coverage` |
+| formal proofs of the ring stop's flow, the slot bound, the outbound queue, the MSHR entry's single writer and the evict unit's entries | every proof complete and passing | 5 of 5 complete and passing, every cover reached | `make formal` |
+| `.ci/run` on a clean clone, all six targets | about 30 minutes on 8 cores, well inside 2 hours on 2 | 52.5 minutes pinned to 6 cores of the 8 (the layout flow shared those cores for the first 35 minutes), 249 CPU minutes; pinned to 2 cores it had finished lint, elab and 15 of the 24 builds, and run no test, after 54 minutes (missed) | `.ci/run` |
 | full-size synthesis at the slow corner, 333 MHz | slack >= 0 | worst slack -686 ps, total negative slack -6,182 ns, 18,059 failing endpoints, 379,951 cells, 62,297 registers (missed) | `make synth` |
 | layout of the 16-set build (282,641 cells): routed, no router DRC, no negative setup slack at WC or hold slack at BC, 333 MHz | pass | missed after three attempts: the best reached detailed routing with 428 router DRC violations (106 shorts), and extraction refused it, so there is no sign-off timing; after global route setup -103.9 ps and hold -609.0 ps at WC (`doc/physical.rst`) | `make pnr` |
 | layout of the ring stop at full size (7,279 cells), same criteria | pass | routed, 0 DRC, setup +125.1 ps at WC and +549.4 ps at BC, hold -143.0 ps at WC and -106.8 ps at BC (missed), 1,480 um2 on a 72 x 72 um die | `make pnr-unit UNIT=ring` |
@@ -211,3 +213,12 @@ and reports them without failing.
   the snoop engine's bench.
 - A return that finds no return-buffer room adds a revolution to the
   injection bound (a limit of the protocol).
+- CI misses its time. `.ci/run` took 52.5 minutes pinned to 6 of the 8 cores
+  and 249 CPU minutes, so on 2 cores it needs over two hours, the hard limit
+  of a CI run. In that run the coverage and mutant targets stopped at once on
+  two script faults, since fixed; rerun on the same results they took 10 s and
+  86 s. The CPU goes to the Verilator builds (7,408 CPU s, the largest
+  `full_ring_small` at 1,809 and the MSHR bench's classes at 1,440) and to the
+  second simulator's runs (6,115 CPU s, the largest the three `full_ring`
+  latency and slot tests and the spec-level sweeps). Moving part of these to
+  `make regress`, or building the two largest benches faster, is still to do.
