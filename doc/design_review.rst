@@ -509,13 +509,13 @@ Rows marked open are listed in the README's known issues.
        queued at its stop. Other agents' reads of this stop's lines of the
        group can keep such messages queued, so the request has no bound of
        its own on its wait.
-     - moderate
+     - serious
      - Open. The protocol chapter states the bound that does hold, 2N cycles
        after the group's last queued data message leaves, and why nothing
        tighter follows from the queue depth and the injection bound. A hold
        per line, or behind only the messages queued before the request,
-       changes the MSHR file's request injection and the outbound queue,
-       which are being retimed.
+       would bound it. Both change the MSHR file's request injection and the
+       outbound queue, and neither is built yet.
      - ``four_agents/hold_behind_data`` and the same test in the other
        builds with more than one agent
    * - F34
