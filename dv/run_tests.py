@@ -44,7 +44,7 @@ class Test:
         return "1"
 
 
-def discover(only, list_names):
+def discover(only, list_names=("tests.list",)):
     """Test directories, each with its tests in file order, list by list."""
     found = {}
     places = sorted({path.parent for name in list_names for path in (ROOT / "dv").rglob(name)})
