@@ -40,6 +40,11 @@ read_sdc $::env(SYNTH_SDC)
 synthesize -stages $out/stages
 
 write_netlist $out/$::env(SYNTH_TOP).v
+
+# The layout estimate behind the closing FLOW-040 note is the synthesis
+# figure. report_results and report_checks time the same netlist with ideal
+# clocks and wires by fan-out alone, before any repair.
+report_estimate -path_count 4 > $out/estimate.txt
 report_results > $out/results.txt
 report_worst_slack -digits 1 > $out/worst_slack.txt
 report_cell_usage -flat > $out/cells.txt

@@ -13,11 +13,12 @@ ELAB_TOOL := gatesyn --no-guess lint --rules chip --no-latches
 ELAB_FINDING_RE := ^(ERROR|Warning):
 elab_command = $(ELAB_TOOL) --top $(1) --ours syn/asap7_macros.sv $(2)
 
-# Synthesis of the full-size top at the slow corner
+# Synthesis of the full-size top at the slow corner. The summary gives the
+# slack of the layout estimate (the FLOW-040 note) and its latest path, and
+# beside it the ideal-clock figures of the results file. It fails where the
+# clock was out of reach (FLOW-042) or a figure is missing.
 SYNTH_TOOL := gatesyn tools/synth.tcl
-synth_summary = awk '/^cells /{cells=$$2} /^worst slack /{slack=$$3} END{ \
-  if (cells == "" || slack == "") exit 1; \
-  printf "worst slack %s ps\ncells %s\n", slack, cells}' $(1)
+synth_summary = python3 tools/synth_summary.py $(1)
 
 TOOL_VERSIONS := poppy --version; gatesyn --version; laypnr -version; eqcheck --version
 
