@@ -23,9 +23,11 @@ synth_summary = python3 tools/synth_summary.py $(1)
 TOOL_VERSIONS := poppy --version; gatesyn --version; laypnr -version; eqcheck --version
 
 # Place and route: the stock flow with the router standing in for OpenROAD.
-# Run from the layout's own folder, which the flow takes as WORK_HOME.
+# Run from the layout's own folder, which the flow takes as WORK_HOME. The
+# hook before the clock tree has the SDC's virtual port clock follow the tree.
 PNR_ROUTER := /usr/local/bin/laypnr
-pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1) OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(2)
+pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1) OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(2) \
+  PRE_CTS_TCL=$(CURDIR)/tools/port_clock.tcl
 
 # Equivalence of a netlist to its RTL: a flat reference of the RTL, then the
 # job of tools/eqcheck.yaml. The checker refuses inputs in its own folder and
