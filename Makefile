@@ -197,7 +197,7 @@ synth:
 	SYNTH_TOP=$(SYNTH_TOP) SYNTH_FILE_LIST=$(SYNTH_FILES) SYNTH_DEFINES="$(SYNTH_DEFINES)" SYNTH_SDC=syn/tst_l2c.sdc \
 	SYNTH_OUT=$(SYNTH_DIR) SYNTH_LIBS="$(SLOW_CELL_LIBS) $(MACRO_LIBS)" SYNTH_DONT_USE="$(DONT_USE_CELLS)" \
 	SYNTH_THREADS=$(SYNTH_THREADS) $(SYNTH_TOOL) > $(SYNTH_DIR)/synth.log 2>&1 || (tail -20 $(SYNTH_DIR)/synth.log; exit 1)
-	@$(call synth_summary,$(SYNTH_DIR)/results.txt) | tee $(SYNTH_DIR)/summary.txt
+	@$(call synth_summary,$(SYNTH_DIR)) | tee $(SYNTH_DIR)/summary.txt
 
 # Layout of the 16-set build: synthesis, the flow from syn/config.mk in its
 # own folder, then the table of the flow's reports. PNR_CORES is kept low
