@@ -40,6 +40,7 @@ export HOLD_SLACK_MARGIN ?= 10
 export PRE_FLOORPLAN_TCL = $(SYN_DIR)/data_pins_only.tcl
 export PRE_GLOBAL_PLACE_SKIP_IO_TCL = $(SYN_DIR)/data_pins_only.tcl
 export PRE_GLOBAL_PLACE_TCL = $(SYN_DIR)/data_pins_only.tcl
+export POST_CTS_TCL = $(SYN_DIR)/hold_repair.tcl
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/layout_summary.tcl
 
 # The RTL misses the period by about a fifth at synthesis, so setup repair is
