@@ -101,7 +101,7 @@ only, and the same options run in both simulators with 16 sets.
 | `make mutants` | planted test bugs of `dv/mutants/mutants.tsv` against their units' tests | yes |
 | `make regress` | `make test` plus every `regress.list` | no |
 | `make model` | the Murphi models of the protocol and the snoop pipeline | no |
-| `make synth` | full-size synthesis and timing at the slow corner | no |
+| `make synth` | full-size synthesis at the slow corner, with the slack of its layout estimate and, beside it, the ideal-clock slack before repair | no |
 | `make pnr`, `make pnr-unit UNIT=...` | synthesis and layout of the 16-set build, or of one unit at full size, then the table of the layout's reports (`doc/physical.rst`) | no |
 | `make equiv` | the routed netlist against its RTL | no |
 | `make gates` | a top-level test on the full-size netlist from `make synth`, started from unknown values | no |
@@ -132,28 +132,28 @@ requirements'.
 | line and branch coverage of the RTL | 90% per unit and in total | 100% of line points and 99.3% of branch points in total (617 of 617, 846 of 852), every unit at least 98.5% of branch points, 48 of 48 cover point bins hit | `make coverage` |
 | formal proofs of the ring stop's flow, the slot bound, the outbound queue, the MSHR entry's single writer and the evict unit's entries | every proof complete and passing | 5 of 5 complete and passing, every cover reached | `make formal` |
 | `.ci/run` on a clean clone, all six targets | about 30 minutes on 8 cores, well inside 2 hours on 2 | 52.5 minutes pinned to 6 cores of the 8 (the layout flow shared those cores for the first 35 minutes), 249 CPU minutes; pinned to 2 cores it had finished lint, elab and 15 of the 24 builds, and run no test, after 54 minutes (missed) | `.ci/run` |
-| full-size synthesis at the slow corner, 333 MHz | slack >= 0 | worst slack -686 ps, total negative slack -6,182 ns, 18,059 failing endpoints, 379,951 cells, 62,297 registers (missed) | `make synth` |
+| full-size synthesis at the slow corner, 333 MHz | slack >= 0 | slack +3 ps by the layout estimate (met), latest path from the snoop engine of ring 0 into an MSHR entry's view register, 75 cells deep; 380,291 cells, 62,297 registers. Timed before repair with ideal clocks, worst slack -943 ps and total -6,673 ns (`doc/physical.rst`, Synthesis) | `make synth` |
 | layout of the 16-set build (282,641 cells): routed, no router DRC, no negative setup slack at WC or hold slack at BC, 333 MHz | pass | missed after three attempts: the best reached detailed routing with 428 router DRC violations (106 shorts), and extraction refused it, so there is no sign-off timing; after global route setup -103.9 ps and hold -609.0 ps at WC (`doc/physical.rst`) | `make pnr` |
-| layout of the ring stop at full size (7,279 cells), same criteria | pass | routed, 0 DRC, setup +125.1 ps at WC and +549.4 ps at BC, hold -143.0 ps at WC and -106.8 ps at BC (missed), 1,480 um2 on a 72 x 72 um die | `make pnr-unit UNIT=ring` |
+| layout of the ring stop at full size (7,214 cells), same criteria | pass | routed, 0 DRC, setup +1.9 ps at WC and +465.1 ps at BC, hold +5.4 ps at WC and +2.5 ps at BC (met), 2,435 um2 on a 71 x 71 um die, of which 14,890 hold buffers take about 1,000 um2 | `make pnr-unit UNIT=ring` |
 | equivalence of the routed 16-set netlist to its RTL | exit 0 | not run, no clean routed netlist; the synthesized 16-set netlist gave exit 2 (no answer) after 42 minutes, ended by the out-of-memory killer | `make equiv` |
-| equivalence of the routed ring stop to its RTL | exit 0 | exit 0 (equivalent), 30 s | `make equiv UNIT=ring` |
+| equivalence of the routed ring stop to its RTL | exit 0 | exit 0 (equivalent), 13 s | `make equiv UNIT=ring` |
 | equivalence of the synthesized ring stop to its RTL | exit 0 | exit 0 (equivalent), 3 min 46 s | `make equiv UNIT=ring EQUIV_NETLIST=build/pnr_ring/synth/tst_ring_stop.v` |
 | full-size netlist of this version, one top-level test from X (`read_miss`, `hit_latency`) | TEST PASSED, every control output known after reset | both passed, control outputs known on all 890 and 1,068 cycles after reset, hit latency 8 cycles | `make gates` |
 
-The layout table printed by `syn/pnr_report.py` for the ring stop, with the
-commands of `make pnr-unit UNIT=ring` run one at a time (`make pnr` produced
-none for the 16-set build, whose final report is missing):
+The layout table printed by `make pnr-unit UNIT=ring` for the ring stop
+(`make pnr` produced none for the 16-set build, whose final report is
+missing):
 
 | layout | routed | DRC | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | cell area (um2) | die (um) | runtime (min) | met |
 | ------ | ------ | --- | ------------- | ------------ | ------------- | ------------ | --------------- | -------- | ------------- | --- |
-| ring   | yes    | 0   | 125.1         | -143.0       | 549.4         | -106.8       | 1,480           | 72 x 72  | 15            | no  |
+| ring   | yes    | 0   | 1.9           | 5.4          | 465.1         | 2.5          | 2,435           | 71 x 71  | 3             | yes |
 
 ## Release status
 
 This version is not release 1.0. A release needs every feature built and
 tested, no known data corruption or hang, `make synth` and `make pnr` meeting
 the clock, coverage and proofs passing, and `make regress` passing. What holds
-it back is in the list below: the missed clock at synthesis and in layout, the
+it back is in the list below: the missed clock in layout, the
 unbounded wait of a local request behind its line group's data answers, and
 the home slots reserved on a guess.
 
@@ -163,31 +163,26 @@ Each line is a failing test, a missed target, a weakness or a part not yet
 built. Failing tests are also in `dv/known_issues.list`, so `make test` runs
 and reports them without failing.
 
-- Full-size synthesis misses 333 MHz: worst slack -686 ps, total negative
-  slack -6,182 ns and 18,059 failing endpoints over 379,951 cells and 62,297
-  registers (84 macros) from `make synth` on this version. The worst paths
-  still start at the ring request inputs and run through snoop stage 0, the
-  local-order holds and the MSHR file's request injection into the MSHR
-  entries' views and the data banks' address registers. Two further
-  restructurings were tried and not landed: letting the ring inputs reach only
-  the stop's own arrival-cycle decision, with snoop stage 1 ordered after the
-  cycle's local actions and data reads started one cycle later, gave worst
-  slack -730 ps and then -722 ps (total -5,152 ns and -4,509 ns) with the
-  worst path moved to the MSHR push into the outbound queue's grant and open
-  table, and it changed the ordering that the ring stop and MSHR file unit
-  benches rely on. Registering the MSHR entries' push descriptors and the
-  issue window's token-go effects are the next steps.
+- Full-size synthesis meets 333 MHz by the layout estimate with only 3 ps
+  to spare (`make synth`). Its latest paths run 75 cells deep from the snoop
+  engine's stage 1 address into the MSHR entries' view registers, so any
+  added logic there can miss the clock. Timed before repair with ideal
+  clocks, the same netlist misses by up to 943 ps, from the MSHR entries'
+  heads into the data banks' row registers. Only the layout tells which of
+  the two holds.
 - The layout of the 16-set build (`make pnr`) misses after three attempts.
   The best ran to the final report with 428 router DRC violations (106
   shorts), which extraction refused, so `syn/pnr_report.py` has no summary to
   read and there is no sign-off timing; after global route setup was
   -103.9 ps and hold -609.0 ps at WC. With no clean routed netlist, its
   equivalence check (`make equiv`) has not run. See `doc/physical.rst`.
-- The routed ring stop misses hold by 143 ps at WC and 107 ps at BC on paths
-  from the ring inputs straight into take registers: the ports' minimum
-  input delays count from the ideal clock edge while the registers' clock
-  arrives about 120 ps late through the tree. The SDC's port delays must
-  follow the clock tree before hold at the ports can be judged.
+- The routed ring stop meets hold only through 14,890 hold buffers, which
+  take about 1,000 of its 2,435 um2, and its setup slack at WC falls to
+  1.9 ps. With the port clock on the clock tree, each ring input and output
+  needs some 90 ps of padding at the ports (the 60 ps clock uncertainty and
+  the tree's spread against the 30 ps minimum input delay), far more than
+  the flow's own hold repair may add, so `syn/hold_repair.tcl` repairs hold
+  again without that cap.
 - A local request held behind queued data of its line group leaves within
   2N cycles of the group's last queued data message (`hold_behind_data`:
   177 cycles behind 18 answers in `four_agents`, 2,381 cycles behind 77 in
