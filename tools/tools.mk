@@ -13,18 +13,21 @@ ELAB_TOOL := gatesyn --no-guess lint --rules chip --no-latches
 ELAB_FINDING_RE := ^(ERROR|Warning):
 elab_command = $(ELAB_TOOL) --top $(1) --ours syn/asap7_macros.sv $(2)
 
-# Synthesis of the full-size top at the slow corner
+# Synthesis of the full-size top at the slow corner. The summary gives the
+# slack of the layout estimate (the FLOW-040 note) and its latest path, and
+# beside it the ideal-clock figures of the results file. It fails where the
+# clock was out of reach (FLOW-042) or a figure is missing.
 SYNTH_TOOL := gatesyn tools/synth.tcl
-synth_summary = awk '/^cells /{cells=$$2} /^worst slack /{slack=$$3} END{ \
-  if (cells == "" || slack == "") exit 1; \
-  printf "worst slack %s ps\ncells %s\n", slack, cells}' $(1)
+synth_summary = python3 tools/synth_summary.py $(1)
 
 TOOL_VERSIONS := poppy --version; gatesyn --version; laypnr -version; eqcheck --version
 
 # Place and route: the stock flow with the router standing in for OpenROAD.
-# Run from the layout's own folder, which the flow takes as WORK_HOME.
+# Run from the layout's own folder, which the flow takes as WORK_HOME. The
+# hook before the clock tree has the SDC's virtual port clock follow the tree.
 PNR_ROUTER := /usr/local/bin/laypnr
-pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1) OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(2)
+pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1) OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(2) \
+  PRE_CTS_TCL=$(CURDIR)/tools/port_clock.tcl
 
 # Equivalence of a netlist to its RTL: a flat reference of the RTL, then the
 # job of tools/eqcheck.yaml. The checker refuses inputs in its own folder and
