@@ -36,7 +36,9 @@ module tst_mshr_file #(
   input tst_pkg::mshr_record_t [tst_pkg::MaxRings-1:0] record_i,
   input tst_pkg::mshr_holder_t [tst_pkg::MaxRings-1:0] holder_i,
   input tst_pkg::busy_line_t [tst_pkg::MaxRings-1:0][tst_pkg::SnoopStages-1:0] busy_i,
-  input tst_pkg::queued_lines_t [tst_pkg::MaxRings-1:0] queued_i,
+  input tst_pkg::queued_view_t [tst_pkg::MaxRings-1:0] queued_i,
+  input tst_pkg::queued_push_t [tst_pkg::MaxRings-1:0] queued_push_i,
+  output tst_pkg::queued_lines_t [tst_pkg::MaxRings-1:0] flip_o,
   input tst_pkg::victim_view_t [CFG.VICTIMS-1:0] victim_view_i,
   output logic [tst_pkg::MaxRings-1:0] req_inject_valid_o,
   output ring_req_t [tst_pkg::MaxRings-1:0] req_inject_o,
@@ -337,8 +339,94 @@ module tst_mshr_file #(
   end
 
   // ---------------------------------------------------------------------------
-  // Request injection, per ring. A request waits while its stop's outbound
-  // queue holds a data message for its line group (local order).
+  // Hold behind queued data (local order). An entry waiting to inject first
+  // flips its group's epoch in the outbound queue, as soon as the other epoch
+  // is empty, and then waits for the old epoch to empty. From the flip on it
+  // also counts the data messages of its own line queued after the flip. The
+  // request may leave while its group has no data message at all, or once the
+  // old epoch was seen empty and its own count is zero.
+  // ---------------------------------------------------------------------------
+  localparam int unsigned OwnBits = $clog2(CFG.RSP_QUEUE_DEPTH + 1);
+
+  entry_mask_t waiting;
+  entry_mask_t flipped_q;
+  entry_mask_t flipped_d;
+  entry_mask_t drained_q;
+  entry_mask_t drained_d;
+  entry_mask_t wait_epoch_q;
+  entry_mask_t wait_epoch_d;
+  entry_mask_t hold_q;
+  entry_mask_t hold_d;
+  entry_mask_t own_push;
+  entry_mask_t own_left;
+  logic [Entries-1:0][OwnBits-1:0] own_q;
+  logic [Entries-1:0][OwnBits-1:0] own_d;
+  queued_group_t [Entries-1:0] group_of;
+  entry_mask_t behind_data;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      queued_view_t queue;
+      queued_push_t push;
+      queue = queued_i[ring_of[i]];
+      push = queued_push_i[ring_of[i]];
+      group_of[i] = queued_group(addr_of[i]);
+      waiting[i] = view[i].valid && !view[i].outstanding;
+
+      // Messages left are counted only when they were pushed after the flip
+      own_push[i] = push.valid && push.addr == addr_of[i];
+      own_left[i] = queue.left.valid && queue.left.addr == addr_of[i] &&
+          (queue.left.epoch != wait_epoch_q[i] || drained_q[i]);
+
+      flipped_d[i] = flipped_q[i];
+      drained_d[i] = drained_q[i];
+      wait_epoch_d[i] = wait_epoch_q[i];
+      own_d[i] = own_q[i];
+      if (!waiting[i]) begin
+        flipped_d[i] = 1'b0;
+        drained_d[i] = 1'b0;
+        own_d[i] = '0;
+      end else if (!flipped_q[i]) begin
+        if (queue.empty[!queue.epoch[group_of[i]]][group_of[i]]) begin
+          flipped_d[i] = 1'b1;
+          wait_epoch_d[i] = queue.epoch[group_of[i]];
+        end
+      end else begin
+        drained_d[i] = drained_q[i] || queue.empty[wait_epoch_q[i]][group_of[i]];
+        own_d[i] = own_q[i] + OwnBits'(own_push[i]) - OwnBits'(own_left[i]);
+      end
+      hold_d[i] = !flipped_d[i] || !drained_d[i] || own_d[i] != '0;
+      behind_data[i] = queue.queued[group_of[i]] && hold_q[i];
+    end
+  end
+
+  always_comb begin
+    flip_o = '0;
+    for (int i = 0; i < Entries; i++) begin
+      if (waiting[i] && !flipped_q[i]) begin
+        flip_o[ring_of[i]][group_of[i]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flipped_q    <= '0;
+      drained_q    <= '0;
+      wait_epoch_q <= '0;
+      own_q        <= '0;
+      hold_q       <= '1;
+    end else begin
+      flipped_q    <= flipped_d;
+      drained_q    <= drained_d;
+      wait_epoch_q <= wait_epoch_d;
+      own_q        <= own_d;
+      hold_q       <= hold_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Request injection, per ring
   // ---------------------------------------------------------------------------
   // Entries see only the registered snoop stages. Snoop stage 0 is this
   // cycle's ring input, so it is compared once, with the winner of each port.
@@ -348,13 +436,6 @@ module tst_mshr_file #(
 
   logic [Rings-1:0] inject_valid;
   entry_idx_t [Rings-1:0] inject_idx;
-  entry_mask_t behind_data;
-
-  always_comb begin
-    for (int i = 0; i < Entries; i++) begin
-      behind_data[i] = queued_i[ring_of[i]][queued_group(addr_of[i])];
-    end
-  end
 
   for (genvar r = 0; r < Rings; r++) begin : g_inject
     entry_mask_t req;
@@ -750,6 +831,51 @@ module tst_mshr_file #(
   ))
   else $error("tst_mshr_file: line load changed before it was taken");
 
+  // Data messages queued per line, from every push and departure the file
+  // sees. A departure shows a cycle late, so it is taken off here at once.
+  int unsigned data_queued[line_addr_t];
+  logic [Rings-1:0] behind_own;
+
+  // An associative array takes no nonblocking assignment
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_queued.delete();
+    end else begin
+      for (int r = 0; r < Rings; r++) begin
+        logic pushed;
+        logic same;
+        line_addr_t pushed_addr;
+        line_addr_t left_addr;
+        pushed = queued_push_i[r].valid || (out_fire[r] && out_o[r].data_src != SRC_NONE);
+        pushed_addr = queued_push_i[r].valid ? queued_push_i[r].addr : out_o[r].addr;
+        left_addr = queued_i[r].left.addr;
+        same = pushed && queued_i[r].left.valid && pushed_addr == left_addr;
+        if (pushed && !same) begin
+          data_queued[pushed_addr] = data_queued.exists(pushed_addr) ?
+              data_queued[pushed_addr] + 1 : 1;
+        end
+        if (queued_i[r].left.valid && !same) begin
+          if (data_queued.exists(left_addr) && data_queued[left_addr] > 1) begin
+            data_queued[left_addr] = data_queued[left_addr] - 1;
+          end else begin
+            data_queued.delete(left_addr);
+          end
+        end
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+  always_comb begin
+    for (int r = 0; r < Rings; r++) begin
+      line_addr_t addr;
+      addr = req_inject_o[r].addr;
+      behind_own[r] = data_queued.exists(addr) &&
+          !(data_queued[addr] == 1 && queued_i[r].left.valid && queued_i[r].left.addr == addr);
+    end
+  end
+
   // Local order: nothing leaves for a line in the snoop pipeline
   for (genvar r = 0; r < Rings; r++) begin : g_order_checks
     logic out_busy;
@@ -767,11 +893,20 @@ module tst_mshr_file #(
     assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o[r] |-> !out_busy)
     else $error("tst_mshr_file: push on ring %0d for a busy line", r);
     a_inject_not_behind_data :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) req_inject_valid_o[r] |-> !behind_own[r])
+    else
+      $error(
+          "tst_mshr_file: request on ring %0d for line %h behind a queued data message of its line",
+          r,
+          req_inject_o[r].addr
+      );
+    a_own_push_not_waiting :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      req_inject_valid_o[r] |-> !queued_i[r][queued_group(
-        req_inject_o[r].addr
-    )])
-    else $error("tst_mshr_file: request on ring %0d behind a queued data message", r);
+      out_fire[r] && out_o[r].data_src != SRC_NONE |-> !(|(waiting & addr_eq(
+        addr_of, out_o[r].addr
+    ))))
+    else
+      $error("tst_mshr_file: data push for line %h while its entry waits to inject", out_o[r].addr);
     a_inject_not_busy :
     assert property (@(posedge clk_i) disable iff (!rst_ni) req_inject_valid_o[r] |-> !inject_busy)
     else $error("tst_mshr_file: request on ring %0d for a busy line", r);
@@ -785,6 +920,18 @@ module tst_mshr_file #(
         in_flight & ((r == 0) ? ~ring_of : ring_of) & addr_eq(addr_of, req_back_i[r].addr)
     ) == 1)
     else $error("tst_mshr_file: own request back on ring %0d matches no entry", r);
+  end
+
+  for (genvar i = 0; i < Entries; i++) begin : g_hold_checks
+    a_own_count_no_underflow :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      waiting[i] && flipped_q[i] && own_left[i] && !own_push[i] |-> own_q[i] != '0)
+    else
+      $error("tst_mshr_file: entry %0d counted a departure of line %h it never saw", i, addr_of[i]);
+    a_own_count_no_overflow :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      waiting[i] && flipped_q[i] && own_push[i] |-> !(&own_q[i]))
+    else $error("tst_mshr_file: entry %0d own-line count overflows", i);
   end
 
   // One valid entry per line

@@ -287,6 +287,28 @@ package tst_pkg;
     return addr[QueuedGroupBits:1];
   endfunction
 
+  // Each group counts its queued data messages in two epochs, and every data
+  // message keeps the epoch it was pushed in. A waiting request flips its
+  // group's epoch and then waits for the old one to empty, and for the
+  // messages of its own line queued after the flip.
+  typedef struct packed {
+    logic       valid;
+    line_addr_t addr;
+  } queued_push_t;
+
+  typedef struct packed {
+    logic       valid;
+    line_addr_t addr;
+    logic       epoch;
+  } queued_left_t;
+
+  typedef struct packed {
+    queued_lines_t       queued;
+    queued_lines_t       epoch;
+    queued_lines_t [1:0] empty;
+    queued_left_t        left;
+  } queued_view_t;
+
   // MSHR state seen by the stop, the snoop engine and the core port. The full
   // bit is set once a miss has taken MERGES core requests.
   typedef struct packed {

@@ -27,7 +27,9 @@ module tst_snoop_engine #(
   output logic                                                 data_inject_late_o,
   input  logic                                                 data_inject_ready_i,
   output tst_pkg::line_data_t                                  data_payload_o,
-  output tst_pkg::queued_lines_t                               queued_o,
+  output tst_pkg::queued_view_t                                queued_o,
+  output tst_pkg::queued_push_t                                queued_push_o,
+  input  tst_pkg::queued_lines_t                               flip_i,
   output tst_pkg::queued_lines_t                               probing_o,
   // tag array, snoop copy
   output tst_pkg::busy_line_t                                  tag_rd_o,
@@ -200,6 +202,7 @@ module tst_snoop_engine #(
   snoop_desc_t                 insert;
   logic        [PoolIdxBits:0] pool_free;
   logic        [PoolIdxBits:0] pool_count;
+  logic                        data_inject_epoch;
 
   tst_snoop_outq #(
     .CFG   (CFG),
@@ -229,7 +232,10 @@ module tst_snoop_engine #(
     .insert_o         (insert),
     .data_left_i      (data_inject_valid_o && data_inject_ready_i),
     .data_left_addr_i (data_inject_o.addr),
+    .data_left_epoch_i(data_inject_epoch),
     .queued_o         (queued_o),
+    .queued_push_o    (queued_push_o),
+    .flip_i           (flip_i),
     .probe_left_i     (probe_valid_o && probe_ready_i),
     .probe_left_addr_i(probe_o.addr),
     .probing_o        (probing_o)
@@ -270,6 +276,7 @@ module tst_snoop_engine #(
     .data_inject_valid_o(data_inject_valid_o),
     .data_inject_o      (data_inject_o),
     .data_inject_late_o (data_inject_late_o),
+    .data_inject_epoch_o(data_inject_epoch),
     .data_inject_ready_i(data_inject_ready_i),
     .victim_release_o   (victim_release_o),
     .free_wr_valid_o    (free_wr_valid),

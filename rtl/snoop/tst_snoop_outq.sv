@@ -2,9 +2,10 @@
 // first and the MSHR file's or the evict unit's in the cycles it leaves free,
 // and keeps them in decision order in a RAM until the issue window has room.
 // A descriptor that finds the RAM empty goes straight to the window. The queue
-// also keeps, in flops, which line groups have a data message queued or in the
-// window, so the MSHR file can hold local requests behind them, and which have
-// an L1 probe that the core port cannot see yet, so it can hold misses.
+// also counts, in flops, the data messages queued or in the window per line
+// group and epoch, so the MSHR file can hold local requests behind them, and
+// the L1 probes per group that the core port cannot see yet, so it can hold
+// misses.
 module tst_snoop_outq #(
   parameter  tst_pkg::tst_cfg_t CFG      = tst_pkg::TstCfgDefault,
   parameter  type               desc_t   = tst_snoop_pkg::snoop_desc_t,
@@ -38,10 +39,13 @@ module tst_snoop_outq #(
   input  logic                   [                  PoolBits-1:0] pool_count_i,
   output logic                                                    insert_valid_o,
   output desc_t                                                   insert_o,
-  // data messages injected, and the lines still queued
+  // data messages injected, and the groups' counts for the MSHR file
   input  logic                                                    data_left_i,
   input  tst_pkg::line_addr_t                                     data_left_addr_i,
-  output tst_pkg::queued_lines_t                                  queued_o,
+  input  logic                                                    data_left_epoch_i,
+  output tst_pkg::queued_view_t                                   queued_o,
+  output tst_pkg::queued_push_t                                   queued_push_o,
+  input  tst_pkg::queued_lines_t                                  flip_i,
   // probes taken by the core port, and the lines whose probe it has not taken
   input  logic                                                    probe_left_i,
   input  tst_pkg::line_addr_t                                     probe_left_addr_i,
@@ -134,6 +138,9 @@ module tst_snoop_outq #(
   assign victim_pushed_o.valid = evict_grant;
   assign victim_pushed_o.idx   = evict_out_i.victim;
 
+  // Every push takes its group's current epoch
+  queued_lines_t epoch_q;
+
   always_comb begin
     push_valid_o = pipe_push_valid_i || mshr_grant || evict_grant;
     if (pipe_push_valid_i) begin
@@ -143,6 +150,7 @@ module tst_snoop_outq #(
     end else begin
       push_o = from_unit(evict_out_i, 1'b1, open_free_valid_i, open_free_idx_i);
     end
+    push_o.epoch = epoch_q[queued_group(push_o.desc.addr)];
   end
 
   // RAM or straight to the window
@@ -207,26 +215,38 @@ module tst_snoop_outq #(
     end
   end
 
-  // Queued data messages per line group. A group bit is set from the cycle
-  // after the push until the cycle after the last of its messages left, which
-  // keeps the bit a flop and the request injection off the push path.
+  // Queued data messages per line group and epoch. A count includes a message
+  // from the cycle after its push until the cycle after it left, so every
+  // flag the MSHR file reads is a flop and the request injection stays off the
+  // push path. An epoch flips on request only while the other one is empty,
+  // so the old epoch holds exactly the messages pushed up to the flip.
   localparam int unsigned HeldBits = $clog2(Depth + 1);
 
-  logic          [QueuedGroups-1:0][HeldBits-1:0] held_q;
-  logic          [QueuedGroups-1:0][HeldBits-1:0] held_d;
-  queued_lines_t                                  queued_q;
-  logic                                           data_push;
+  logic          [QueuedGroups-1:0][1:0][HeldBits-1:0] held_q;
+  logic          [QueuedGroups-1:0][1:0][HeldBits-1:0] held_d;
+  queued_lines_t                                       epoch_d;
+  queued_lines_t                                       queued_q;
+  queued_lines_t [1:0]                                 empty_q;
+  queued_left_t                                        left_q;
+  logic                                                data_push;
+  queued_group_t                                       push_group;
+  queued_group_t                                       left_group;
 
-  assign data_push = push_valid_o && (push_o.desc.data_src != SRC_NONE);
+  assign data_push  = push_valid_o && (push_o.desc.data_src != SRC_NONE);
+  assign push_group = queued_group(push_o.desc.addr);
+  assign left_group = queued_group(data_left_addr_i);
 
   always_comb begin
     for (int g = 0; g < QueuedGroups; g++) begin
-      held_d[g] = held_q[g];
-      if (data_push && (queued_group(push_o.desc.addr) == queued_group_t'(g))) begin
-        held_d[g] = held_d[g] + HeldBits'(1);
-      end
-      if (data_left_i && (queued_group(data_left_addr_i) == queued_group_t'(g))) begin
-        held_d[g] = held_d[g] - HeldBits'(1);
+      held_d[g]  = held_q[g];
+      epoch_d[g] = epoch_q[g] ^ (flip_i[g] && empty_q[!epoch_q[g]][g]);
+      for (int e = 0; e < 2; e++) begin
+        if (data_push && push_group == queued_group_t'(g) && epoch_q[g] == 1'(e)) begin
+          held_d[g][e] = held_d[g][e] + HeldBits'(1);
+        end
+        if (data_left_i && left_group == queued_group_t'(g) && data_left_epoch_i == 1'(e)) begin
+          held_d[g][e] = held_d[g][e] - HeldBits'(1);
+        end
       end
     end
   end
@@ -234,16 +254,34 @@ module tst_snoop_outq #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_q   <= '0;
+      epoch_q  <= '0;
       queued_q <= '0;
+      empty_q  <= '1;
+      left_q   <= '0;
     end else begin
-      held_q <= held_d;
+      held_q  <= held_d;
+      epoch_q <= epoch_d;
       for (int g = 0; g < QueuedGroups; g++) begin
-        queued_q[g] <= held_d[g] != '0;
+        queued_q[g]   <= held_d[g] != '0;
+        empty_q[0][g] <= held_d[g][0] == '0;
+        empty_q[1][g] <= held_d[g][1] == '0;
       end
+      left_q.valid <= data_left_i;
+      left_q.addr  <= data_left_addr_i;
+      left_q.epoch <= data_left_epoch_i;
     end
   end
 
-  assign queued_o = queued_q;
+  assign queued_o.queued = queued_q;
+  assign queued_o.epoch  = epoch_q;
+  assign queued_o.empty  = empty_q;
+  assign queued_o.left   = left_q;
+
+  // Data pushes from the pipeline and the evict unit. The MSHR file knows its
+  // own pushes, and no entry pushes for a line while another waits to inject.
+  assign queued_push_o.valid = (pipe_push_valid_i && pipe_push_i.desc.data_src != SRC_NONE) ||
+      (evict_grant && evict_out_i.data_src != SRC_NONE);
+  assign queued_push_o.addr = pipe_push_valid_i ? pipe_push_i.desc.addr : evict_out_i.addr;
 
   // Probes per line group, from the decision until the core port's probe
   // service takes them. Both events are registered first, so a group bit is
@@ -287,14 +325,24 @@ module tst_snoop_outq #(
   logic mshr_busy;
   always_comb begin
     mshr_busy       = line_busy(busy_i, mshr_out_i.addr);
-    left_group_held = held_q[queued_group(data_left_addr_i)] != '0;
-    push_group_full = held_q[queued_group(push_o.desc.addr)] == HeldBits'(Depth);
+    left_group_held = held_q[left_group][data_left_epoch_i] != '0;
+    push_group_full = held_q[push_group][push_o.epoch] == HeldBits'(Depth);
   end
 
   a_data_left_was_queued :
   assert property (@(posedge clk_i) disable iff (!rst_ni) data_left_i |-> left_group_held)
   else
-    $error("tst_snoop_outq: data message for line %h left without being counted", data_left_addr_i);
+    $error(
+        "tst_snoop_outq: data message for line %h left without being counted in epoch %0d",
+        data_left_addr_i,
+        data_left_epoch_i
+    );
+
+  a_queued_push_unit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    queued_push_o.valid == (data_push && !mshr_grant) &&
+        (!queued_push_o.valid || queued_push_o.addr == push_o.desc.addr))
+  else $error("tst_snoop_outq: data push for line %h reported wrongly", push_o.desc.addr);
 
   a_data_count_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) data_push |-> !push_group_full)
@@ -376,6 +424,13 @@ module tst_snoop_outq #(
     end
   end
 
+  function automatic desc_t desc_with_epoch(desc_t d, logic epoch);
+    desc_t r;
+    r       = d;
+    r.epoch = epoch;
+    return r;
+  endfunction
+
   a_one_push_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(pipe_push_valid_i) + 32'(mshr_grant) + 32'(evict_grant) <= 1)
@@ -384,7 +439,9 @@ module tst_snoop_outq #(
   a_push_whole :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (!mshr_grant || push_o.desc == mshr_out_i) && (!evict_grant || push_o.desc == evict_out_i) &&
-        (!pipe_push_valid_i || push_o == pipe_push_i))
+        (!pipe_push_valid_i || push_o == desc_with_epoch(
+      pipe_push_i, push_o.epoch
+  )))
   else $error("tst_snoop_outq: pushed descriptor differs from the one granted");
 
   a_insert_pushed :

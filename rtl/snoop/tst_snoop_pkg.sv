@@ -41,6 +41,7 @@ package tst_snoop_pkg;
     ret_idx_t             ret_idx;
     logic                 open_valid;
     open_idx_t            open_idx;
+    logic                 epoch;
   } snoop_desc_t;
 
   // How a passing request changes a queued message of its line

@@ -48,6 +48,7 @@ module tst_snoop_pool #(
   output logic                                                      data_inject_valid_o,
   output ring_data_t                                                data_inject_o,
   output logic                                                      data_inject_late_o,
+  output logic                                                      data_inject_epoch_o,
   input  logic                                                      data_inject_ready_i,
   // evict unit and the snoop tag copy
   output tst_pkg::victim_event_t                                    victim_release_o,
@@ -299,6 +300,7 @@ module tst_snoop_pool #(
   end
 
   assign data_inject_late_o = head_early && !data_blocked;
+  assign data_inject_epoch_o = head_desc.epoch;
   assign data_go            = data_inject_valid_o && data_inject_ready_i;
 
   // Token side: the oldest ready token message

@@ -70,7 +70,9 @@ module tst_l2c #(
 
   // Channels
   busy_line_t  [MaxRings-1:0][SnoopStages-1:0] busy;
-  queued_lines_t [MaxRings-1:0]                queued;
+  queued_view_t  [MaxRings-1:0]                queued;
+  queued_push_t  [MaxRings-1:0]                queued_push;
+  queued_lines_t [MaxRings-1:0]                queued_flip;
   queued_lines_t [MaxRings-1:0]                probing;
   mshr_view_t  [CFG.MSHRS-1:0]                 mshr_view;
   victim_view_t [CFG.VICTIMS-1:0]              victim_view;
@@ -245,6 +247,8 @@ module tst_l2c #(
         .data_inject_ready_i(data_inject_ready[r]),
         .data_payload_o     (data_payload[r]),
         .queued_o           (queued[r]),
+        .queued_push_o      (queued_push[r]),
+        .flip_i             (queued_flip[r]),
         .probing_o          (probing[r]),
         .tag_rd_o           (snoop_tag_rd[r]),
         .tag_rd_ways_i      (snoop_tag_ways[r]),
@@ -278,6 +282,7 @@ module tst_l2c #(
       assign snoop_req[r]                        = '0;
       assign busy[r]                             = '0;
       assign queued[r]                           = '0;
+      assign queued_push[r]                      = '0;
       assign probing[r]                          = '0;
       assign ret[r]                              = '0;
       assign ret_room[r]                         = 1'b0;
@@ -317,7 +322,7 @@ module tst_l2c #(
                              data_inject_valid[r], data_inject[r], data_inject_ready[r],
                              data_inject_late[r], data_payload[r],
                              mshr_out_valid[r], mshr_out[r], evict_out_valid[r], evict_out[r],
-                             snoop_tag_ways[r], snoop_data[r],
+                             queued_flip[r], snoop_tag_ways[r], snoop_data[r],
                              probe_req_ready[PROBER_SNOOP0+r], probe_done[PROBER_SNOOP0+r]};
     end
   end
@@ -408,6 +413,8 @@ module tst_l2c #(
     .holder_i          (mshr_holder),
     .busy_i            (busy),
     .queued_i          (queued),
+    .queued_push_i     (queued_push),
+    .flip_o            (queued_flip),
     .victim_view_i     (victim_view),
     .req_inject_valid_o(req_inject_valid),
     .req_inject_o      (req_inject),
