@@ -74,6 +74,9 @@ module tst_mshr_file_env #(
   line_data_t load_data;
   error_event_t error;
   event_pulses_t events;
+  queued_view_t [MaxRings-1:0] qview;
+  queued_push_t [MaxRings-1:0] qpush;
+  queued_lines_t [MaxRings-1:0] qflip;
 
   // The evict entry behind an offered COLLECT is shown unsent, as no snoop
   // here claims a victim
@@ -117,7 +120,9 @@ module tst_mshr_file_env #(
     .record_i          (record),
     .holder_i          (holder),
     .busy_i            (busy),
-    .queued_i          ('0),
+    .queued_i          (qview),
+    .queued_push_i     (qpush),
+    .flip_o            (qflip),
     .victim_view_i     (victim_view),
     .req_inject_valid_o(inject_valid),
     .req_inject_o      (inject),
@@ -164,6 +169,8 @@ module tst_mshr_file_env #(
   int          p_ready;
   int          p_inject;
   int          p_store;
+  int          p_qpush;  // data pushes of the stand-in outbound queue
+  int          p_qleft;
 
   // Counters of what was exercised
   int          n_alloc;
@@ -182,6 +189,10 @@ module tst_mshr_file_env #(
   int          n_rearm;
   int          n_reprobe;
   int          n_abandon;
+  int          n_qpush;
+  int          n_qflip;
+  int          n_inject_past_group;
+  int          n_held_own;
 
   function automatic bit chance(int percent);
     return ($urandom % 100) < percent;
@@ -197,6 +208,27 @@ module tst_mshr_file_env #(
     $error("[%0d] %s", cycle, msg);
     errors_seen++;
   endtask
+
+  // Stand-in outbound queue: the data messages of each ring in push order
+  // with their group epochs
+  typedef struct {
+    line_addr_t addr;
+    bit         epoch;
+    int         ring;
+  } qmsg_t;
+
+  qmsg_t         oq          [$];
+  queued_lines_t oq_epoch    [MaxRings];
+  queued_left_t  oq_left     [MaxRings];
+  int            oq_leave    [MaxRings];
+  bit            q_stream;  // a data push of the stream group every cycle
+  bit            q_stream_leave;  // and the oldest message of the ring leaves
+  int            q_stream_line;  // the env line whose group the stream uses
+  line_addr_t    q_stream_keep;  // a line whose messages the stream leaves queued
+  int            q_stream_next;
+  bit            sc_qpush_own;  // script: push a message of the stream line itself
+  bit            sc_qleave_kept;  // script: the kept line's oldest message leaves
+  bit            q_flush;  // the oldest message of each ring leaves every cycle
 
   // ---------------------------------------------------------------------------
   // Line universe and the model
@@ -417,6 +449,11 @@ module tst_mshr_file_env #(
     back_q_ring.delete();
     back_q_addr.delete();
     back_q_due.delete();
+    oq.delete();
+    oq_epoch = '{default: '0};
+    oq_left = '{default: '0};
+    qpush = '0;
+    oq_leave = '{default: -1};
   endtask
 
   task automatic init_lines();
@@ -446,6 +483,175 @@ module tst_mshr_file_env #(
         fail($sformatf("line %0d: %0d tokens held, %0d outside, %0d P", l, held, w_tokens[l], prios
              ));
       end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Stand-in outbound queue: the registered view the file reads, and the
+  // stream of a directed test
+  // ---------------------------------------------------------------------------
+  function automatic bit oq_holds(int r, queued_group_t g, int e);
+    foreach (oq[k]) begin
+      if (oq[k].ring == r && queued_group(
+              oq[k].addr
+          ) == g && (e < 0 || int'(oq[k].epoch) == e)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit oq_holds_line(line_addr_t addr);
+    foreach (oq[k]) begin
+      if (oq[k].addr == addr) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A line of the stream group that is none of the env's lines
+  function automatic line_addr_t stream_addr(int l);
+    line_addr_t a;
+    do begin
+      a = l_addr[l];
+      a[LineAddrBits-1:QueuedGroupBits+1] = a[LineAddrBits-1:QueuedGroupBits+1] ^
+          (LineAddrBits - QueuedGroupBits - 1)'(q_stream_next + 1);
+      q_stream_next++;
+    end while (line_of(
+        a
+    ) >= 0);
+    return a;
+  endfunction
+
+  // The oldest message of the ring, or of its line, that may leave
+  function automatic int oq_oldest(int r, line_addr_t only, bit use_only, line_addr_t keep,
+                                   bit use_keep);
+    foreach (oq[k]) begin
+      if (oq[k].ring == r && (!use_only || oq[k].addr == only) &&
+          !(use_keep && oq[k].addr == keep)) begin
+        return k;
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic drive_queue();
+    for (int r = 0; r < MaxRings; r++) begin
+      qview[r] = '0;
+      qview[r].epoch = oq_epoch[r];
+      qview[r].left = oq_left[r];
+      for (int g = 0; g < QueuedGroups; g++) begin
+        qview[r].queued[g] = oq_holds(r, queued_group_t'(g), -1);
+        qview[r].empty[0][g] = !oq_holds(r, queued_group_t'(g), 0);
+        qview[r].empty[1][g] = !oq_holds(r, queued_group_t'(g), 1);
+      end
+
+      // This cycle's push and departure
+      qpush[r] = '0;
+      oq_leave[r] = -1;
+      if (r >= Rings) continue;
+      if (q_stream && l_ring[q_stream_line] == r) begin
+        qpush[r].valid = 1'b1;
+        qpush[r].addr = sc_qpush_own ? l_addr[q_stream_line] : stream_addr(q_stream_line);
+        if (sc_qleave_kept) begin
+          oq_leave[r] = oq_oldest(r, q_stream_keep, 1'b1, '0, 1'b0);
+        end else if (q_stream_leave) begin
+          oq_leave[r] = oq_oldest(r, '0, 1'b0, q_stream_keep, 1'b1);
+        end
+      end else if (random_on && !draining) begin
+        if (chance(p_qpush) && oq.size() < int'(CFG.RSP_QUEUE_DEPTH) / 2) begin
+          int l;
+          do begin
+            l = int'($urandom % NumLines);
+          end while (l_ring[l] != r);
+          qpush[r].valid = 1'b1;
+          qpush[r].addr = chance(20) ? l_addr[l] : stream_addr(l);
+        end
+        // Any line's oldest message may leave
+        if (chance(p_qleft)) begin
+          int ring_msgs[$];
+          foreach (oq[k]) begin
+            if (oq[k].ring == r) ring_msgs.push_back(k);
+          end
+          if (ring_msgs.size() != 0) begin
+            int k;
+            k = ring_msgs[$urandom%ring_msgs.size()];
+            oq_leave[r] = oq_oldest(r, oq[k].addr, 1'b1, '0, 1'b0);
+          end
+        end
+      end else if (draining || q_flush) begin
+        oq_leave[r] = oq_oldest(r, '0, 1'b0, '0, 1'b0);
+      end
+    end
+    sc_qpush_own = 1'b0;
+    sc_qleave_kept = 1'b0;
+  endtask
+
+  // No request is offered while a data message of its line is queued
+  task automatic check_queue();
+    for (int r = 0; r < MaxRings; r++) begin
+      if (inject_valid[r]) begin
+        checks++;
+        if (oq_holds_line(inject[r].addr)) begin
+          fail($sformatf(
+               "request for line %0d offered on ring %0d behind a data message of its line",
+               line_of(
+                   inject[r].addr
+               ),
+               r
+               ));
+        end else if (inject_ready[r] && oq_holds(r, queued_group(inject[r].addr), -1)) begin
+          n_inject_past_group++;
+        end
+      end
+    end
+  endtask
+
+  // Flips with the other epoch empty at the start of the cycle, after this
+  // cycle's pushes took the old epoch
+  task automatic queue_events();
+    queued_lines_t flip_now[MaxRings];
+    int leave[MaxRings];
+    for (int r = 0; r < MaxRings; r++) begin
+      flip_now[r] = '0;
+      for (int g = 0; g < QueuedGroups; g++) begin
+        flip_now[r][g] = qflip[r][g] && qview[r].empty[!oq_epoch[r][g]][g];
+      end
+      leave[r] = oq_leave[r];
+    end
+    for (int r = MaxRings - 1; r >= 0; r--) begin
+      oq_left[r] = '0;
+      if (leave[r] >= 0) begin
+        oq_left[r] = '{valid: 1'b1, addr: oq[leave[r]].addr, epoch: oq[leave[r]].epoch};
+      end
+    end
+    // Remove from the back so that the other ring's index still holds
+    if (leave[0] >= 0 && leave[1] >= 0 && leave[0] < leave[1]) begin
+      oq.delete(leave[1]);
+      oq.delete(leave[0]);
+    end else begin
+      if (leave[0] >= 0) oq.delete(leave[0]);
+      if (leave[1] >= 0) oq.delete(leave[1]);
+    end
+    for (int r = 0; r < MaxRings; r++) begin
+      line_addr_t addr;
+      bit pushed;
+      pushed = 1'b0;
+      if (qpush[r].valid) begin
+        pushed = 1'b1;
+        addr = qpush[r].addr;
+        n_qpush++;
+      end else if (out_valid[r] && out_ready[r] && out[r].data_src != SRC_NONE) begin
+        pushed = 1'b1;
+        addr = out[r].addr;
+      end
+      if (pushed) begin
+        oq.push_back('{addr: addr, epoch: oq_epoch[r][queued_group(addr)], ring: r});
+      end
+      for (int l = 0; l < NumLines; l++) begin
+        if (e_valid[l] && !e_out[l] && l_ring[l] == r && oq_holds_line(l_addr[l])) n_held_own++;
+      end
+      n_qflip += $countones(flip_now[r]);
+      oq_epoch[r] ^= flip_now[r];
     end
   endtask
 
@@ -1783,13 +1989,16 @@ module tst_mshr_file_env #(
       cycle++;
       map_entries();
       drive_inputs();
+      drive_queue();
       note_seen_view();
       clear_script();
       #1;
       if (!expect_errors) begin
         check_view();
         check_outputs();
+        check_queue();
       end
+      queue_events();
       apply_events();
       if (!expect_errors && !ring_broken) check_conservation_all();
       check_progress();
@@ -1914,6 +2123,8 @@ module tst_mshr_file_env #(
     p_ready = 70;
     p_inject = (level == 0) ? 70 : 25;
     p_store = 10;
+    p_qpush = 25;
+    p_qleft = 40;
   endtask
 
   task automatic quiet();
@@ -1947,6 +2158,16 @@ module tst_mshr_file_env #(
     ring_broken = 1'b0;
     hold_inject = 1'b0;
     hold_rsp = 1'b0;
+    q_stream = 1'b0;
+    q_stream_leave = 1'b0;
+    q_stream_line = 0;
+    q_stream_keep = '0;
+    q_stream_next = 0;
+    sc_qpush_own = 1'b0;
+    sc_qleave_kept = 1'b0;
+    q_flush = 1'b0;
+    p_qpush = 0;
+    p_qleft = 0;
     p_ready = 100;
     p_inject = 100;
     do begin
@@ -1970,6 +2191,7 @@ module tst_mshr_file_env #(
       "full":    test_full();
       "reset":   test_reset();
       "random":  test_random();
+      "hold":    test_hold();
       default:   $fatal(1, "unknown test %s", test);
     endcase
 
@@ -1980,6 +2202,9 @@ module tst_mshr_file_env #(
     $display("  %0d probes (%0d before an answer) %0d fills %0d loads %0d re-armed %0d abandoned",
              n_probe, n_reprobe, n_fill, n_load, n_rearm, n_abandon);
     $display("  %0d probes done ahead of an older one", n_probe_passed);
+    $display("  %0d data pushes of the stand-in queue, %0d epoch flips", n_qpush, n_qflip);
+    $display("  %0d requests past other data of their group, %0d entry cycles behind own data",
+             n_inject_past_group, n_held_own);
     if (checks == 0) begin
       fail("nothing was checked");
     end

@@ -947,3 +947,100 @@ task automatic test_random();
   drain();
   run_cycles(20);
 endtask
+
+// A request held behind queued data. The stand-in queue holds data messages
+// of the request's line group, and a stream pushes one more every cycle while
+// the oldest leaves, so the group is never empty. The request waits only for
+// the messages queued before it, and for messages of its own line queued
+// before or while it waits.
+task automatic wait_offered(int l, int limit, output int waited);
+  waited = 0;
+  while (!(e_valid[l] && e_out[l]) && waited < limit) begin
+    one_cycle();
+    waited++;
+  end
+endtask
+
+task automatic hold_miss(int l, output core_id_t id);
+  sc_alloc_line = l;
+  sc_alloc_kind = CORE_READ_SHARED;
+  one_cycle();
+  id = core_id_t'(next_core_id);
+endtask
+
+task automatic hold_complete(int l, core_id_t id);
+  expect_rsp(l, id, read_grant_alone(), 1'b1);
+  expect_tag(l, 16, 1'b1);
+  send_data(l, 16, 1'b1);
+  wait_gone(l);
+endtask
+
+// The request is held while its line's message is queued and leaves soon after
+task automatic hold_own(int l, int ahead);
+  int waited;
+  run_cycles(3 * ahead + 20);
+  if (e_out[l]) fail($sformatf("line %0d: request left ahead of its own line's data", l));
+  sc_qleave_kept = 1'b1;
+  one_cycle();
+  wait_offered(l, 20, waited);
+  if (!e_out[l]) begin
+    fail($sformatf("line %0d: request still held after its line's data left", l));
+  end else if (waited > 4) begin
+    fail($sformatf("line %0d: request left %0d cycles after its line's data", l, waited));
+  end
+endtask
+
+task automatic test_hold();
+  core_id_t id;
+  int l;
+  int waited;
+  int ahead;
+  quiet();
+
+  // Six messages of the group ahead of the miss, then the stream
+  l = 0;
+  ahead = 6;
+  q_stream_line = l;
+  q_stream_keep = l_addr[l];
+  q_stream = 1'b1;
+  run_cycles(ahead);
+  q_stream_leave = 1'b1;
+  hold_miss(l, id);
+  wait_offered(l, 3 * ahead + 20, waited);
+  if (!e_out[l]) fail($sformatf("line %0d: request held for %0d cycles behind a stream", l, waited));
+  else if (waited > ahead + 8) fail($sformatf("line %0d: request held for %0d cycles", l, waited));
+  if (!oq_holds(l_ring[l], queued_group(l_addr[l]), -1)) fail("the stream's group ran empty");
+  $display("hold: request of line %0d left %0d cycles after its miss, behind %0d messages", l,
+           waited, ahead);
+  hold_complete(l, id);
+
+  // A message of the line itself pushed while the request waits
+  l = 2;
+  q_stream_line = l;
+  q_stream_keep = l_addr[l];
+  run_cycles(ahead);
+  hold_miss(l, id);
+  run_cycles(2);
+  sc_qpush_own = 1'b1;
+  hold_own(l, ahead);
+  hold_complete(l, id);
+
+  // And one queued before the miss
+  l = 4;
+  q_stream_line = l;
+  q_stream_keep = l_addr[l];
+  sc_qpush_own = 1'b1;
+  run_cycles(ahead);
+  hold_miss(l, id);
+  hold_own(l, ahead);
+  hold_complete(l, id);
+
+  // The stream stops and the queue drains
+  q_stream = 1'b0;
+  q_stream_leave = 1'b0;
+  q_flush = 1'b1;
+  while (oq.size() != 0) one_cycle();
+  q_flush = 1'b0;
+  drain();
+  run_cycles(4);
+endtask

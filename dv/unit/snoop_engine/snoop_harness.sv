@@ -65,7 +65,9 @@ module snoop_harness #(
   logic                               data_late;
   line_data_t                         data_payload;
   logic                               data_ready;
-  queued_lines_t                      queued;
+  queued_view_t                       queued;
+  queued_push_t                       queued_push;
+  queued_lines_t                      flip;
   busy_line_t                         tag_rd;
   tag_way_t         [       Ways-1:0] tag_ways;
   snoop_tag_write_t                   tag_wr;
@@ -126,6 +128,8 @@ module snoop_harness #(
     .data_payload_o     (data_payload),
     .data_inject_ready_i(data_ready),
     .queued_o           (queued),
+    .queued_push_o      (queued_push),
+    .flip_i             (flip),
     .tag_rd_o           (tag_rd),
     .tag_rd_ways_i      (tag_ways),
     .tag_wr_o           (tag_wr),
@@ -172,6 +176,7 @@ module snoop_harness #(
   typedef struct {
     int line;
     logic is_data;
+    logic epoch;
     int dest;
     int fdest;
     int tokens;
@@ -290,6 +295,17 @@ module snoop_harness #(
   int               n_own;
   int               n_first_access;
   int               n_queued_group;
+  // Group epochs: the model's, the flips due at the end of the cycle, the
+  // data push the queue should report and the departure it reported
+  queued_lines_t    epoch_model;
+  queued_lines_t    flip_due;
+  logic [31:0]      flip_rng;
+  logic             unit_from_mshr;
+  logic             push_expect;
+  int               push_expect_line;
+  queued_left_t     left_expect;
+  int               n_flip;
+  int               n_left_old_epoch;
   int               n_late;
   logic             late_due;
   line_data_t       late_want;
@@ -346,6 +362,22 @@ module snoop_harness #(
     x = x ^ (x << 5);
     rng_q = x;
     return (hi <= lo) ? lo : lo + int'(x % 32'(hi - lo + 1));
+  endfunction
+
+  function automatic queued_group_t group_of(int line);
+    return queued_group(lines[line].addr);
+  endfunction
+
+  // No data message of the group queued in the epoch
+  function automatic logic epoch_empty(queued_group_t group, logic epoch);
+    for (int i = 0; i < Lines; i++) begin
+      if (group_of(i) == group) begin
+        for (int k = 0; k < line_q[i].size(); k++) begin
+          if (msgs[line_q[i][k]].is_data && msgs[line_q[i][k]].epoch == epoch) return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
   endfunction
 
   // Line groups with a data message queued, from the model's queues
@@ -507,6 +539,12 @@ module snoop_harness #(
 
   task automatic queue_msg(int id);
     int n;
+    msgs[id].epoch = epoch_model[group_of(msgs[id].line)];
+    if (msgs[id].is_data && !unit_from_mshr) begin
+      if (push_expect) fail("two data pushes in one cycle");
+      push_expect      = 1'b1;
+      push_expect_line = msgs[id].line;
+    end
     line_q[msgs[id].line].push_back(id);
     if (msgs[id].probe) begin
       probe_q.push_back(id);
@@ -768,6 +806,10 @@ module snoop_harness #(
       return;
     end
     id = line_q[line][0];
+    if (is_data) begin
+      left_expect = '{valid: 1'b1, addr: m.addr, epoch: msgs[id].epoch};
+      if (msgs[id].epoch != epoch_model[group_of(line)]) n_left_old_epoch++;
+    end
     if (msgs[id].is_data != is_data) begin
       fail($sformatf(
            "line %0d: %s message where %s expected",
@@ -893,6 +935,13 @@ module snoop_harness #(
 
   task automatic reset_model();
     late_due   = 1'b0;
+    epoch_model = '0;
+    flip_due = '0;
+    flip_rng = 32'h1234_5679 + 32'(RING);
+    flip <= '0;
+    unit_from_mshr = 1'b0;
+    push_expect = 1'b0;
+    left_expect = '0;
     next_msg   = 0;
     ret_line   = -1;
     ret_tokens = 0;
@@ -1017,12 +1066,40 @@ module snoop_harness #(
       late_due = 1'b0;
 
       // Queued data lines as of the last cycle's pushes and injections
-      if (queued !== queued_model()) begin
-        fail($sformatf("queued data lines %h, expected %h", queued, queued_model()));
+      if (queued.queued !== queued_model()) begin
+        fail($sformatf("queued data lines %h, expected %h", queued.queued, queued_model()));
       end
       for (int g = 0; g < QueuedGroups; g++) begin
-        if (queued[g]) n_queued_group++;
+        if (queued.queued[g]) n_queued_group++;
       end
+
+      // Epochs and their counts as of the last cycle, and the last cycle's
+      // departure. A flip asked for in this cycle happens at its end when the
+      // other epoch is empty now.
+      if (queued.epoch !== epoch_model) begin
+        fail($sformatf("group epochs %h, expected %h", queued.epoch, epoch_model));
+      end
+      for (int g = 0; g < QueuedGroups; g++) begin
+        for (int e = 0; e < 2; e++) begin
+          logic want;
+          want = epoch_empty(queued_group_t'(g), 1'(e));
+          if (queued.empty[e][g] !== want) begin
+            fail($sformatf("group %0d epoch %0d empty %0b, expected %0b", g, e, queued.empty[e][g],
+                           want));
+          end
+        end
+        flip_due[g] = flip[g] && epoch_empty(queued_group_t'(g), !epoch_model[g]);
+      end
+      if (queued.left.valid !== left_expect.valid ||
+          (left_expect.valid && queued.left !== left_expect)) begin
+        fail($sformatf("departure %p, expected %p", queued.left, left_expect));
+      end
+      left_expect = '0;
+      push_expect = 1'b0;
+      flip_rng = flip_rng ^ (flip_rng << 13);
+      flip_rng = flip_rng ^ (flip_rng >> 17);
+      flip_rng = flip_rng ^ (flip_rng << 5);
+      flip <= queued_lines_t'(flip_rng) & queued_lines_t'(flip_rng >> 7);
 
       // Snoop writes land in the tag array model at this edge
       if (tag_wr.valid) begin
@@ -1208,7 +1285,9 @@ module snoop_harness #(
         msgs[id].mergeable = mshr_out.prio ||
                              (mshr_out.data_src != SRC_NONE && mshr_out.tokens >= 2 &&
                               !mshr_out.store_pending);
+        unit_from_mshr = 1'b1;
         queue_msg(id);
+        unit_from_mshr = 1'b0;
         n_unit_push++;
         // The MSHR keeps P and one token after a reads-only hand-on
         if (mshr_out.prio) install(line, 0, 1'b1, mshr_out.dirty, 1'b0, 1'b0);
@@ -1264,6 +1343,20 @@ module snoop_harness #(
         n_unit_push++;
         lines[line].push_pending = 1'b0;
         evict_out_valid <= 1'b0;
+      end
+
+      // The queue reports data pushes of the pipeline and the evict unit, and
+      // the epochs flip once every push of the cycle has taken its epoch
+      if (queued_push.valid !== push_expect ||
+          (push_expect && queued_push.addr !== lines[push_expect_line].addr)) begin
+        fail($sformatf("data push %p, expected %0b line %0d", queued_push, push_expect,
+                       push_expect_line));
+      end
+      for (int g = 0; g < QueuedGroups; g++) begin
+        if (flip_due[g]) begin
+          epoch_model[g] = !epoch_model[g];
+          n_flip++;
+        end
       end
 
       // Probes
@@ -1833,6 +1926,8 @@ module snoop_harness #(
     n_own = 0;
     n_first_access = 0;
     n_queued_group = 0;
+    n_flip = 0;
+    n_left_old_epoch = 0;
     n_late = 0;
     late_due = 1'b0;
     max_pending = 0;

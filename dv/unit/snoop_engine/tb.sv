@@ -141,6 +141,10 @@ module tb;
     if (test != 2) begin
       need(0, "cycles with a queued data line", g_ring[0].u_harness.n_queued_group, 1);
       need(1, "cycles with a queued data line", g_ring[1].u_harness.n_queued_group, 1);
+      need(0, "group epoch flips", g_ring[0].u_harness.n_flip, 1);
+      need(1, "group epoch flips", g_ring[1].u_harness.n_flip, 1);
+      need(0, "data messages left from the old epoch", g_ring[0].u_harness.n_left_old_epoch, 1);
+      need(1, "data messages left from the old epoch", g_ring[1].u_harness.n_left_old_epoch, 1);
     end
 
     for (int r = 0; r < Rings; r++) begin
