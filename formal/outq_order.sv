@@ -18,6 +18,8 @@ module outq_order (
   input logic [tst_snoop_pkg::PoolIdxBits:0]           pool_count_i,
   input logic                                          data_left_i,
   input tst_pkg::line_addr_t                           data_left_addr_i,
+  input logic                                          data_left_epoch_i,
+  input tst_pkg::queued_lines_t                        flip_i,
   input logic                                          probe_left_i,
   input tst_pkg::line_addr_t                           probe_left_addr_i,
   input logic                                          watch_i
@@ -49,7 +51,8 @@ module outq_order (
   snoop_desc_t    push_o;
   logic           insert_valid_o;
   snoop_desc_t    insert_o;
-  queued_lines_t  queued_o;
+  queued_view_t   queued_o;
+  queued_push_t   queued_push_o;
   queued_lines_t  probing_o;
 
   tst_snoop_outq #(
@@ -123,12 +126,21 @@ module outq_order (
     end
   end
 
+  // A push takes its group's current epoch
+  snoop_desc_t pipe_push_epoch;
+
+  always_comb begin
+    pipe_push_epoch       = pipe_push_i;
+    pipe_push_epoch.epoch = queued_o.epoch[queued_group(pipe_push_i.desc.addr)];
+  end
+
   always_comb begin
     if (rst_ni && started_q) begin
       // Grants: one source a cycle, each taken whole into one descriptor
       assert (32'(pipe_push_valid_i) + 32'(mshr_push) + 32'(evict_push) <= 1);
       assert (push_valid_o == (pipe_push_valid_i || mshr_push || evict_push));
-      assert (!pipe_push_valid_i || push_o == pipe_push_i);
+      assert (!pipe_push_valid_i || push_o == pipe_push_epoch);
+      assert (!push_valid_o || push_o.epoch == queued_o.epoch[queued_group(push_o.desc.addr)]);
       assert (!mshr_push || push_o.desc == mshr_out_i);
       assert (!evict_push || push_o.desc == evict_out_i);
       assert (victim_pushed_o.valid == evict_push);
