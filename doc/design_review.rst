@@ -505,19 +505,24 @@ Rows marked open are listed in the README's known issues.
        ``error_masks``, ``dv/unit/mshr_file`` ``error_masks``,
        ``dv/unit/ring_stop`` directed and random
    * - F33
-     - A local request is held while any data message of its line group is
-       queued at its stop. Other agents' reads of this stop's lines of the
-       group can keep such messages queued, so the request has no bound of
-       its own on its wait.
+     - A local request was held while any data message of its line group
+       was queued at its stop. Other agents' reads of this stop's lines of
+       the group could keep such messages queued, so the request had no bound
+       of its own on its wait (177 cycles behind 18 answers in
+       ``four_agents/hold_behind_data``, 2,381 behind 77 in
+       ``full_ring/hold_behind_data``).
      - serious
-     - Open. The protocol chapter states the bound that does hold, 2N cycles
-       after the group's last queued data message leaves, and why nothing
-       tighter follows from the queue depth and the injection bound. A hold
-       per line, or behind only the messages queued before the request,
-       would bound it. Both change the MSHR file's request injection and the
-       outbound queue, and neither is built yet.
-     - ``four_agents/hold_behind_data`` and the same test in the other
-       builds with more than one agent
+     - The outbound queue counts each group's data messages in two epochs,
+       and every data message keeps the epoch it was pushed in. A waiting
+       request flips its group's epoch and waits only for the old epoch and
+       for the data messages of its own line, so its wait behind the group
+       ends within 2Q x (2N - 1) cycles. The protocol chapter gives the proof
+       and the own-line exception, and the decision still reads only flops.
+     - ``four_agents/hold_behind_data`` in the four small builds and
+       ``full_ring_small``, ``dv/unit/mshr_file`` ``hold`` and the random
+       tests against a stand-in queue, the epoch checks of every
+       ``dv/unit/snoop_engine`` test, the MSHR file's per-line assertion
+       ``a_inject_not_behind_data`` in every run
    * - F34
      - Home slots are reserved while any snooped request is in stage 0 or 1.
        Under stores from every agent at full load in the 16-stop ring, about

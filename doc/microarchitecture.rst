@@ -524,13 +524,77 @@ is queued at this stop.
 
 For the last hold the outbound queue counts its data messages, from the push
 to the injection, in 32 groups of lines (line address bits 5 to 1, bit 0 being
-the ring), and exports a registered bit per group (``queued_lines_t``). The
-MSHR file leaves out of request injection every entry whose group bit is set
-on its ring. A request can thus wait behind data messages of other lines of
-its group, which never lets a request out early but can last as long as such
-messages keep being queued (section Local order of the protocol chapter). The
-bit is a flop, so the request injection, and with it the stop's take path,
-sees no comparator fed by the snoop decision.
+the ring) and in two epochs per group. A descriptor takes its group's current
+epoch when it is pushed and keeps it in the queue RAM and the issue window,
+which reports it with the data message it injects. The MSHR file flips a
+group's epoch for an entry that waits to inject, and the queue carries out the
+flip only while the group's other epoch is empty. The queue's state and what
+it shows the MSHR file (``queued_view_t``) are all flops:
+
+.. list-table:: Outbound queue, per ring
+   :header-rows: 1
+
+   * - register
+     - bits
+     - holds
+   * - ``held_q``
+     - 32 x 2 x 9 (7 in the small builds)
+     - data messages queued per group and epoch
+   * - ``epoch_q``
+     - 32
+     - current epoch of each group
+   * - ``empty_q``
+     - 2 x 32
+     - the epoch's count is zero
+   * - ``queued_q``
+     - 32
+     - the group has a data message in either epoch
+   * - ``left_q``
+     - 36
+     - the data message injected in the previous cycle: valid, line, epoch
+
+Each MSHR entry keeps its own part of the hold while it waits to inject. In its
+first such cycle it asks for a flip of its group's epoch, and in the cycle the
+flip is carried out it notes the old epoch. From then on it sets a flag once
+the old epoch's count is zero, and it counts the data messages of its own line
+that the pipeline or the evict unit pushes, comparing the line with this
+cycle's push (``queued_push_t``), and the departures of its line, comparing
+with ``left_q``. A departure counts only if it left from the new epoch, or
+after the old epoch was seen empty, because only then was its push counted.
+The file itself never pushes a data message for a line whose entry waits to
+inject, so its own pushes need no compare.
+
+.. list-table:: MSHR file, per entry
+   :header-rows: 1
+
+   * - register
+     - bits
+     - holds
+   * - ``flipped_q``
+     - 1
+     - the entry's flip has been carried out
+   * - ``wait_epoch_q``
+     - 1
+     - the old epoch the entry waits for
+   * - ``drained_q``
+     - 1
+     - the old epoch was seen empty after the flip
+   * - ``own_q``
+     - 9 (7 in the small builds)
+     - own-line data messages pushed after the flip and not seen leaving
+   * - ``hold_q``
+     - 1
+     - the entry may not inject while its group has a data message
+
+``hold_q`` is written from the next state of the other four, so the request
+injection reads only flops: the entry's ``hold_q`` and its group's bit of
+``queued_q``, as before. The push compare lies on the path from the pipeline's
+stage-1 decision into the entry's counter and does not reach the injection.
+The departure is seen a cycle late, which holds a request one cycle longer
+than the rule needs, never shorter. A request is thus held behind the data
+messages its group had queued when it began to wait, and behind its own
+line's, rather than for as long as its group stays busy (section Local order
+of the protocol chapter).
 
 A snoop's L1 probe can wait in the outbound queue, or behind other probes in
 the issue window, long after its request has left stage 3. The core port sees

@@ -270,7 +270,7 @@ c. The following rules keep that order in the pipelined design:
   message was queued until the cycle after it was injected, and a stop may
   hold a request longer than that (behind a data message of another line, for
   example) but never shorter. COLLECT requests are held like the others. How
-  long the longer hold can last is worked out below.
+  long the stop holds a request is worked out below.
 * The stage-1 decision uses the snoop copy read in stage 0, with the snoop
   write of the previous cycle bypassed, because the register file returns the
   old word on a same-cycle read.
@@ -281,24 +281,57 @@ c. The following rules keep that order in the pipelined design:
 * The core pipeline replays an access whose stage-2 line, or the line of the
   way it chose as a victim, matches a busy line.
 
-The stop keeps this hold per group of lines (line address bits 5 to 1, 32
-groups per ring), not per line, so a request also waits behind data messages
-of the other lines of its group. A held request is injected at most 2N cycles
-after the last data message of its group left the stop. The group's hold ends
-in the cycle after that injection, and the request then waits at most 2N - 1
-cycles for a slot, like any ready message.
+The stop keeps this hold in flops, per group of lines (line address bits 5
+to 1, 32 groups per ring), and counts the data messages of each group in two
+epochs. A data message is counted in the epoch its group had in the cycle it
+was pushed, and it carries that epoch until it is injected. A request that
+waits to inject flips its group's epoch as soon as the group's other epoch is
+empty, so the old epoch then holds only messages pushed up to the flip. The
+request waits until the old epoch has emptied and every data message of its
+own line pushed after the flip has left. It may also go in any cycle in which
+its group has no data message queued at all, which is the usual case.
 
-The group can stay busy for as long as other agents keep asking this stop for
-data of the group's lines, and no bound follows from the queue depth and the
-injection bound alone. Every read of a line this stop holds with P and at
-least two tokens draws a data answer, and the tokens that the readers later
-return can be absorbed here again, so the answers can go on without end. The
-queue bounds only how many wait at once. For example, in
-``four_agents/hold_behind_data`` agent 0 answers 18 reads of six lines of one
-group at full load, and its own read of a seventh line of the group waits 177
-cycles, leaving one cycle after the last answer. A hold per line, or a hold
-behind only the data messages queued before the request, would bound the wait
-by the queue.
+The wait behind the group is bounded by the queue depth Q (``RSP_QUEUE_DEPTH``)
+and the injection bound. The queue holds at most Q descriptors and sends its
+ready messages one after another on each subring, each within 2N - 1 cycles,
+so every descriptor queued in a cycle has left within Q x (2N - 1) cycles of
+it. Take a request that begins to wait in cycle t. If its group's other epoch
+is empty, it flips in cycle t and waits only for messages queued by then. If
+not, an earlier request of the group flipped it, and the messages of that
+epoch were all queued before t. They have left within Q x (2N - 1) cycles, the
+request flips then, and it waits for one more such epoch. Its wait behind the
+group therefore ends within 2Q x (2N - 1) cycles of t, 19,344 cycles in the
+full-size build and 1,584 in the 6-stop small build, plus any time those
+messages are not ready (waiting for an L1 probe, or for a request of their line
+in stage 0 or 1). Messages queued after that no longer count. Once the hold
+ends, the request waits at most 2N - 1 cycles for a slot, like any ready
+message.
+
+The messages of the request's own line are the exception, because the rule
+itself demands them. Our MSHR becomes a requestor only when its request is
+injected, so another agent's request for the line that passes while ours
+waits is still answered from the tags, victim entry or return buffer, and our
+request waits behind that answer too. At most one request per other agent is
+outstanding for a line, so at most A - 1 such answers are queued at once, but
+as long as other agents keep reading the line and returning its tokens here,
+this part of the wait has no bound of its own. The other lines of the group
+can no longer prolong it.
+
+For example, in ``four_agents/hold_behind_data`` agent 0 answers 18 reads of
+six lines of one group at full load, and its own read of a seventh line of the
+group arrives while the answers stream out. Held behind every data message of
+the group, the read waited 177 cycles and left one cycle after the last
+answer. With the epochs it waits 82 cycles, and 8 answers of the group leave
+after it. On the 16-stop ring (``full_ring/hold_behind_data``) the wait fell
+from 2,381 cycles to 974, with 44 of 78 answers leaving after the read. Both
+figures are from the second simulator with seed 1.
+
+The pipeline model has a single line, so its group and its line are the same
+and it checks the exact rule: our request is injected only while no data
+message of the line is queued (section Model check). The epochs, which tell
+the lines of a group apart, are checked by the snoop engine and MSHR file
+testbenches and by an assertion of the MSHR file that compares every offered
+request with a count of queued data messages per line.
 
 Evictions
 ---------
