@@ -373,7 +373,8 @@ module tst_mshr_file #(
       group_of[i] = queued_group(addr_of[i]);
       waiting[i] = view[i].valid && !view[i].outstanding;
 
-      // Messages left are counted only when they were pushed after the flip
+      // A departure counts only if its push was counted: it left from the new
+      // epoch, or after the old one was seen empty
       own_push[i] = push.valid && push.addr == addr_of[i];
       own_left[i] = queue.left.valid && queue.left.addr == addr_of[i] &&
           (queue.left.epoch != wait_epoch_q[i] || drained_q[i]);
