@@ -938,7 +938,6 @@ module snoop_harness #(
     epoch_model = '0;
     flip_due = '0;
     flip_rng = 32'h1234_5679 + 32'(RING);
-    flip <= '0;
     unit_from_mshr = 1'b0;
     push_expect = 1'b0;
     left_expect = '0;
@@ -1054,6 +1053,7 @@ module snoop_harness #(
       probe_ready     <= 1'b0;
       probe_done      <= '0;
       drained_o       <= 1'b0;
+      flip            <= '0;
       reset_model();
     end else begin
       op_t next_op;
