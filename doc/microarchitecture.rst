@@ -588,8 +588,9 @@ inject, so its own pushes need no compare.
 
 ``hold_q`` is written from the next state of the other four, so the request
 injection reads only flops: the entry's ``hold_q`` and its group's bit of
-``queued_q``, as before. The push compare lies on the path from the pipeline's
-stage-1 decision into the entry's counter and does not reach the injection.
+``queued_q``, as before. The push compare lies on the paths from the
+pipeline's stage-1 decision and the evict unit's grant into the entry's
+counter and does not reach the injection.
 The departure is seen a cycle late, which holds a request one cycle longer
 than the rule needs, never shorter. A request is thus held behind the data
 messages its group had queued when it began to wait, and behind its own
