@@ -3062,6 +3062,24 @@ module tst_tb_test #(
 
   initial begin
     wait (test_go);
+    if (test_name == "hold_bound") begin
+      test_matched = 1'b1;
+      test_hold_bound();
+      test_ran = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "hold_own_line") begin
+      test_matched = 1'b1;
+      test_hold_own_line();
+      test_ran = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
     if (test_name == "slot_use") begin
       test_matched = 1'b1;
       test_slot_use();

@@ -174,3 +174,340 @@
     filler_on = 1'b0;
     quiesce();
   endtask
+
+  // ---------------------------------------------------------------------------
+  // The bounded hold of the local-order rule
+  // ---------------------------------------------------------------------------
+  // Lines that share the set, and so the line group and ring, of a base line
+  // in every build
+  function automatic line_addr_t hold_line(line_addr_t base, int unsigned index);
+    longint unsigned step = CFG.SETS > 64 ? CFG.SETS : 64;
+    return line_addr_t'(longint'(base) + longint'(index) * step);
+  endfunction
+
+  // One group and one ring: line address bits 5 to 1 and the ring bit
+  function automatic bit hold_same_group(line_addr_t first, line_addr_t second);
+    return first[5:0] == second[5:0];
+  endfunction
+
+  typedef struct {
+    line_addr_t addr;
+    int unsigned source;
+    longint unsigned arrived;
+    longint unsigned sent;
+  } hold_answer_t;
+
+  // The data answers a stop sent to other agents' requests for lines of a
+  // group, each with the cycle its request sat at the stop's input. An answer
+  // is matched to the first request of its dest for its line that came
+  // before it, and a request that the stop did not answer gets none.
+  function automatic void hold_answers(int unsigned stop, line_addr_t group_line,
+                                       ref hold_answer_t answers[$]);
+    answers.delete();
+    foreach (events[index]) begin
+      event_t request = events[index];
+      longint unsigned arrived;
+      if (request.kind != EV_REQ || request.stop == stop ||
+          !hold_same_group(request.addr, group_line)) begin
+        continue;
+      end
+      arrived = request_at(request.cycle, request.addr, request.stop, stop);
+      for (int later = index + 1; later < events.size(); later++) begin
+        if (events[later].kind == EV_REQ && events[later].stop == request.stop &&
+            events[later].addr == request.addr) begin
+          break;
+        end
+        if (events[later].kind == EV_DATA && events[later].stop == stop &&
+            events[later].addr == request.addr && events[later].dest == request.stop &&
+            events[later].cycle > arrived) begin
+          answers.push_back('{request.addr, request.stop, arrived, events[later].cycle});
+          break;
+        end
+      end
+    end
+  endfunction
+
+  bit hold_stream_stop;
+
+  // One reader of the stream: loads its lines in turn, never more than two waiting
+  task automatic hold_reader(int unsigned agent, line_addr_t order[$]);
+    int unsigned next = 0;
+    while (!hold_stream_stop) begin
+      if (cmd_q[agent].size() < 2) begin
+        void'(env::issue(agent, OP_LOAD, order[next]));
+        next = (next + 1) % order.size();
+      end
+      @(posedge clk_i);
+    end
+  endtask
+
+  // A local read overtakes a long stream of its group's data answers
+  //
+  // Agent 0 owns a few lines of one set with all their tokens. Every other
+  // agent loads them in turn with lines of its own from memory in the same
+  // set, more lines than the set has ways, so each load of agent 0's lines
+  // misses again and agent 0 answers with data for as long as the readers
+  // run. The memory stops fill every data slot they can, so the answers queue.
+  // While they flow, agent 0 misses on another line of the set. Its request
+  // may wait only for the group's data messages queued before it became ready,
+  // each of which leaves within the injection bound.
+  //
+  // We do not see when the miss becomes ready, only when it is accepted. It is
+  // decided where a hit would be answered, so the ready cycle lies between
+  // acceptance and the hit latency after it. Every answer whose request
+  // reached stop 0 by the later end counts as queued ahead, which can only
+  // widen the bound.
+  task automatic test_hold_bound();
+    int unsigned holder = agent_stop(0);
+    int unsigned readers = agents - 1;
+    int unsigned lines = 18 / readers;
+    int unsigned order_length = CFG.WAYS + 4;
+    int unsigned limit = 2 * Stops;
+    longint unsigned warmup = 400;
+    longint unsigned stream_cycles;
+    line_addr_t base = env::line_at(0, 0, 7600);
+    line_addr_t waiting = hold_line(base, 0);
+    line_addr_t owned[$];
+    hold_answer_t answers[$];
+    result_t result;
+    int unsigned ticket;
+    int unsigned scanned = 0;
+    longint unsigned stream_start = 0;
+    longint unsigned issued;
+    longint unsigned ready_early;
+    longint unsigned ready_late;
+    longint unsigned sent;
+    longint unsigned last_before = 0;
+    longint unsigned first_answer = 0;
+    longint unsigned last_answer = 0;
+    longint unsigned bound_last;
+    longint unsigned bound_count;
+    int unsigned ahead = 0;
+    int unsigned overtaken = 0;
+    need_agents(2);
+    if (lines < 2) lines = 2;
+    if (lines > 6) lines = 6;
+    stream_cycles = 2 * longint'(readers * lines + 1) * longint'(limit);
+    if (stream_cycles < 1200) stream_cycles = 1200;
+
+    // Agent 0 owns its lines, written back to the L2
+    for (int unsigned index = 1; index <= lines; index++) begin
+      owned.push_back(hold_line(base, index));
+      run(0, OP_STORE, owned[index-1], result);
+      run(0, OP_EVICT, owned[index-1], result);
+    end
+    quiesce();
+    filler_lines();
+    filler_free_every = 0;
+    filler_on = 1'b1;
+    cycles(4 * Stops);
+
+    // The readers, each with lines of its own from memory between agent 0's
+    events.delete();
+    hold_stream_stop = 1'b0;
+    for (int unsigned reader = 1; reader <= readers; reader++) begin
+      line_addr_t order[$];
+      int unsigned taken = 0;
+      for (int unsigned slot = 0; slot < order_length; slot++) begin
+        if (taken < lines && slot * lines >= taken * order_length) begin
+          order.push_back(owned[taken]);
+          taken++;
+        end else begin
+          order.push_back(hold_line(base, 1 + lines + reader * order_length + slot));
+        end
+      end
+      fork
+        automatic int unsigned agent = reader;
+        automatic line_addr_t own_order[$] = order;
+        hold_reader(agent, own_order);
+      join_none
+    end
+
+    // The miss once the stream has run for a while, then the stream runs on
+    while (now - stream_start < warmup || stream_start == 0) begin
+      @(posedge clk_i);
+      while (stream_start == 0 && scanned < events.size()) begin
+        if (events[scanned].kind == EV_DATA && events[scanned].stop == holder &&
+            hold_same_group(events[scanned].addr, base) &&
+            stop_kind(events[scanned].dest) == STOP_AGENT) begin
+          stream_start = events[scanned].cycle;
+        end
+        scanned++;
+      end
+      if (stream_start == 0 && now > 64'(OpLimit)) begin
+        env::fail("hold bound: agent 0 never answered the readers");
+        $fatal(1, "TEST FAILED: no stream");
+      end
+    end
+    issued = now;
+    ticket = env::issue(0, OP_LOAD, waiting);
+    while (now - issued < stream_cycles) @(posedge clk_i);
+    hold_stream_stop = 1'b1;
+    wait_all();
+    filler_on = 1'b0;
+    quiesce();
+
+    // The bound from the answers queued before the miss became ready
+    sent = request_sent(holder, waiting, REQ_GETS, issued);
+    ready_early = results[ticket].accept_cycle;
+    ready_late = ready_early + 64'(HitLatency);
+    hold_answers(holder, base, answers);
+    foreach (answers[index]) begin
+      if (first_answer == 0 || answers[index].sent < first_answer) begin
+        first_answer = answers[index].sent;
+      end
+      if (answers[index].sent > last_answer) last_answer = answers[index].sent;
+      if (answers[index].arrived <= ready_late && answers[index].sent >= ready_early) begin
+        ahead++;
+        if (answers[index].sent > last_before) last_before = answers[index].sent;
+      end
+      if (sent != 0 && answers[index].sent > sent) overtaken++;
+    end
+    bound_last = (ahead == 0 ? ready_late : last_before) + 64'(limit);
+    bound_count = ready_late + 64'(ahead + 1) * 64'(limit);
+    $display(
+        "hold bound: %0d answers of the group from cycle %0d to %0d, miss accepted at %0d, request at %0d",
+        answers.size(), first_answer, last_answer, ready_early, sent);
+    $display(
+        "hold bound: waited %0d cycles after acceptance behind %0d answers queued before it, %0d answers left after it; bound %0d after the last queued answer (cycle %0d), %0d by count (cycle %0d)",
+        sent - ready_early, ahead, overtaken, limit, bound_last, (ahead + 1) * limit, bound_count);
+    if (sent == 0) begin
+      env::fail("hold bound: agent 0's read never left");
+      return;
+    end
+    if (ahead == 0) begin
+      env::fail("hold bound: no answer of the group was queued when the read became ready");
+    end
+    if (last_answer < first_answer + 1500) begin
+      env::fail($sformatf("hold bound: the stream lasted only %0d cycles",
+                          last_answer - first_answer));
+    end
+    if (sent > bound_last) begin
+      env::fail($sformatf(
+                "hold bound: read left in cycle %0d, %0d cycles after the last answer queued before it, bound %0d",
+                sent, sent - last_before, limit));
+    end
+    if (sent > bound_count) begin
+      env::fail($sformatf(
+                "hold bound: read left %0d cycles after it became ready at the latest, bound %0d for %0d queued answers",
+                sent - ready_late, (ahead + 1) * limit, ahead));
+    end
+    if (overtaken == 0) env::fail("hold bound: the stream ended before the read left");
+  endtask
+
+  // A local store waits for every data answer of its own line
+  //
+  // Agent 0 owns a line L and five more lines of its group, and agent 1 reads
+  // L, so agent 0 keeps P and 15 tokens. Under full data load agents 1 to 3
+  // read the five lines, agent 0 stores to L 20 cycles later, and agents 2
+  // and 3 read L 16 cycles before to 96 cycles after that store,
+  // so their answers are queued before and after the GETM became ready. In
+  // odd rounds agent 0's L1 first loads L, so the store is an upgrade rather
+  // than a read-unique. The GETM may never leave before an answer for L that
+  // was decided before it: an answer to a request that reached stop 0 before
+  // the GETM was injected.
+  task automatic test_hold_own_line();
+    int unsigned holder = agent_stop(0);
+    int offsets[4] = '{-16, 8, 32, 96};
+    int unsigned others = 5;
+    int unsigned lead = 20;
+    int unsigned rounds = 8;
+    int unsigned readers = 3;
+    int unsigned late_answers = 0;
+    int unsigned upgrades = 0;
+    int unsigned unique_reads = 0;
+    result_t result;
+    need_agents(4);
+    filler_lines();
+    for (int unsigned round = 0; round < rounds; round++) begin
+      int offset = offsets[round/2%4];
+      bit upgrade = round % 2 == 1;
+      line_addr_t base = env::line_at(round / 4 % CFG.RING_COUNT, round % 2, 7800 + round / 2);
+      line_addr_t own = hold_line(base, 0);
+      hold_answer_t answers[$];
+      int unsigned ticket;
+      longint unsigned start;
+      longint unsigned sent;
+      longint unsigned ready_late;
+      int unsigned ahead = 0;
+      int unsigned queued_late = 0;
+      longint unsigned last_ahead = 0;
+
+      // Agent 0 owns the lines, agent 1 takes a token of L
+      for (int unsigned index = 0; index <= others; index++) begin
+        run(0, OP_STORE, hold_line(base, index), result);
+        run(0, OP_EVICT, hold_line(base, index), result);
+      end
+      run(1, OP_LOAD, own, result);
+      if (upgrade) run(0, OP_LOAD, own, result);
+      quiesce();
+
+      // The reads of the other lines, agent 0's store, the reads of L
+      filler_free_every = 0;
+      filler_on = 1'b1;
+      cycles(4 * Stops);
+      events.delete();
+      start = now;
+      for (int unsigned reader = 1; reader <= readers; reader++) begin
+        for (int unsigned index = 1; index <= others; index++) begin
+          void'(env::issue(reader, OP_LOAD, hold_line(base, index)));
+        end
+      end
+      if (offset < 0) cycles(lead + offset);
+      else cycles(lead);
+      if (offset < 0) begin
+        for (int unsigned reader = 2; reader <= readers; reader++) begin
+          void'(env::issue(reader, OP_LOAD, own));
+        end
+        cycles(-offset);
+        ticket = env::issue(0, OP_STORE, own);
+      end else begin
+        ticket = env::issue(0, OP_STORE, own);
+        cycles(offset);
+        for (int unsigned reader = 2; reader <= readers; reader++) begin
+          void'(env::issue(reader, OP_LOAD, own));
+        end
+      end
+      wait_all_for(own);
+      filler_on = 1'b0;
+      quiesce();
+
+      // Every answer for L decided before the GETM left ahead of it
+      if (results[ticket].kind == CORE_UPGRADE) upgrades++;
+      if (results[ticket].kind == CORE_READ_UNIQUE) unique_reads++;
+      sent = request_sent(holder, own, REQ_GETM, start);
+      if (sent == 0) begin
+        env::fail($sformatf("hold own line, round %0d: agent 0 sent no GETM for %h", round, own));
+        env::dump_events(own);
+        continue;
+      end
+      ready_late = results[ticket].accept_cycle + 64'(HitLatency);
+      hold_answers(holder, own, answers);
+      foreach (answers[index]) begin
+        if (answers[index].addr != own || answers[index].arrived >= sent) continue;
+        ahead++;
+        if (answers[index].sent > last_ahead) last_ahead = answers[index].sent;
+        if (answers[index].arrived > ready_late) queued_late++;
+        if (answers[index].sent >= sent) begin
+          env::fail($sformatf(
+                    "hold own line, round %0d: GETM for %h left in cycle %0d, the answer to stop %0d's request of cycle %0d only in cycle %0d",
+                    round, own, sent, answers[index].source, answers[index].arrived,
+                    answers[index].sent));
+          env::dump_events(own);
+        end
+      end
+      late_answers += queued_late;
+      $display(
+          "hold own line, round %0d, %s, reads %0d cycles from the store: GETM %0d cycles after acceptance, behind %0d answers of its line (%0d decided after it was ready), %0d cycles after the last",
+          round, results[ticket].kind.name(), offset, sent - results[ticket].accept_cycle, ahead,
+          queued_late, ahead == 0 ? -1 : longint'(sent - last_ahead));
+    end
+    $display("hold own line: %0d answers of the line decided while its GETM waited", late_answers);
+    if (late_answers == 0) begin
+      env::fail("hold own line: no answer of the line was decided while the GETM waited");
+    end
+    if (upgrades == 0 || unique_reads == 0) begin
+      env::fail($sformatf("hold own line: %0d upgrades and %0d read-unique stores, expected both",
+                          upgrades, unique_reads));
+    end
+  endtask
