@@ -3064,7 +3064,16 @@ module tst_tb_test #(
     wait (test_go);
     if (test_name == "hold_bound") begin
       test_matched = 1'b1;
-      test_hold_bound();
+      test_hold_bound(1);
+      test_ran = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "hold_bound_two") begin
+      test_matched = 1'b1;
+      test_hold_bound(2);
       test_ran = 1'b1;
     end
   end

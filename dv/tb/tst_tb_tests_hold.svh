@@ -248,47 +248,104 @@
   // set, more lines than the set has ways, so each load of agent 0's lines
   // misses again and agent 0 answers with data for as long as the readers
   // run. The memory stops fill every data slot they can, so the answers queue.
-  // While they flow, agent 0 misses on another line of the set. Its request
-  // may wait only for the group's data messages queued before it became ready,
-  // each of which leaves within the injection bound.
+  // While they flow, agent 0 misses on another line of the set, and with two
+  // misses on a second one 16 cycles later.
   //
-  // We do not see when the miss becomes ready, only when it is accepted. It is
-  // decided where a hit would be answered, so the ready cycle lies between
-  // acceptance and the hit latency after it. Every answer whose request
-  // reached stop 0 by the later end counts as queued ahead, which can only
-  // widen the bound.
-  task automatic test_hold_bound();
+  // The protocol chapter (section Local order) counts a group's queued data
+  // messages in two epochs. A waiting request flips its group's epoch once
+  // the other epoch is empty, then waits until the old epoch has emptied, and
+  // after that at most 2N - 1 cycles for a slot. The first read has no earlier
+  // request of its group, so it flips when it begins to wait and leaves within
+  // 2N cycles of the last answer queued before that. The second finds the
+  // first one's old epoch still full, so it flips in the cycle after the last
+  // of those answers left and then waits for every answer queued up to then.
+  // Each read must also leave within 2Q x (2N - 1) + 2N - 1 cycles of
+  // beginning to wait, the chapter's bound for any request.
+  //
+  // We do not see when a miss begins to wait, only when it is accepted. It is
+  // decided where a hit would be answered, so it waits from the hit latency
+  // after acceptance at the latest. Every answer whose request reached stop 0
+  // by a flip counts as queued before it, which can only widen the bound.
+  typedef struct {
+    longint unsigned flip;
+    longint unsigned old_left;
+  } hold_epoch_t;
+
+  function automatic hold_epoch_t hold_judge(string what, int unsigned ticket,
+                                             line_addr_t waiting, longint unsigned issued,
+                                             longint unsigned other_left,
+                                             ref hold_answer_t answers[$]);
+    int unsigned limit = 2 * Stops;
+    longint unsigned worst = 2 * longint'(CFG.RSP_QUEUE_DEPTH) * longint'(limit - 1) + limit - 1;
+    longint unsigned sent = request_sent(agent_stop(0), waiting, REQ_GETS, issued);
+    longint unsigned accepted = results[ticket].accept_cycle;
+    longint unsigned waits = accepted + 64'(HitLatency);
+    hold_epoch_t epoch;
+    longint unsigned bound;
+    int unsigned ahead = 0;
+    int unsigned overtaken = 0;
+    epoch.flip = other_left + 1 > waits ? other_left + 1 : waits;
+    epoch.old_left = 0;
+    foreach (answers[index]) begin
+      if (answers[index].arrived <= epoch.flip && answers[index].sent >= accepted) begin
+        ahead++;
+        if (answers[index].sent > epoch.old_left) epoch.old_left = answers[index].sent;
+      end
+      if (sent != 0 && answers[index].sent > sent) overtaken++;
+    end
+    bound = (epoch.old_left > epoch.flip ? epoch.old_left : epoch.flip) + 64'(limit);
+    $display(
+        "%s: accepted at %0d, epoch flip by %0d, request at %0d: waited %0d cycles behind %0d answers, %0d answers left after it; bounds cycle %0d (2N after the last answer queued by the flip) and cycle %0d (2Q x (2N - 1) + 2N - 1)",
+        what, accepted, epoch.flip, sent, sent - accepted, ahead, overtaken, bound,
+        waits + worst);
+    if (sent == 0) begin
+      env::fail($sformatf("%s: agent 0's read never left", what));
+      return epoch;
+    end
+    if (ahead == 0) begin
+      env::fail($sformatf("%s: no answer of the group was queued when the read began to wait",
+                          what));
+    end
+    if (sent > bound) begin
+      env::fail($sformatf(
+                "%s: read left in cycle %0d, %0d cycles after the last answer queued by its flip, bound %0d",
+                what, sent, sent - epoch.old_left, limit));
+    end
+    if (sent > waits + worst) begin
+      env::fail($sformatf("%s: read left %0d cycles after it began to wait, bound %0d", what,
+                          sent - waits, worst));
+    end
+    if (overtaken == 0) env::fail($sformatf("%s: the stream ended before the read left", what));
+    return epoch;
+  endfunction
+
+  task automatic test_hold_bound(int unsigned misses);
     int unsigned holder = agent_stop(0);
     int unsigned readers = agents - 1;
     int unsigned lines = 18 / readers;
     int unsigned order_length = CFG.WAYS + 4;
-    int unsigned limit = 2 * Stops;
     longint unsigned warmup = 400;
+    longint unsigned spacing = 16;
     longint unsigned stream_cycles;
     line_addr_t base = env::line_at(0, 0, 7600);
-    line_addr_t waiting = hold_line(base, 0);
+    line_addr_t waiting[2];
     line_addr_t owned[$];
     hold_answer_t answers[$];
     result_t result;
-    int unsigned ticket;
+    int unsigned tickets[2];
+    longint unsigned issued[2];
     int unsigned scanned = 0;
     longint unsigned stream_start = 0;
-    longint unsigned issued;
-    longint unsigned ready_early;
-    longint unsigned ready_late;
-    longint unsigned sent;
-    longint unsigned last_before = 0;
     longint unsigned first_answer = 0;
     longint unsigned last_answer = 0;
-    longint unsigned bound_last;
-    longint unsigned bound_count;
-    int unsigned ahead = 0;
-    int unsigned overtaken = 0;
+    hold_epoch_t epoch;
     need_agents(2);
     if (lines < 2) lines = 2;
     if (lines > 6) lines = 6;
-    stream_cycles = 2 * longint'(readers * lines + 1) * longint'(limit);
+    stream_cycles = 2 * longint'(readers * lines + 1) * longint'(2 * Stops);
     if (stream_cycles < 1200) stream_cycles = 1200;
+    waiting[0] = hold_line(base, 0);
+    waiting[1] = hold_line(base, 1 + lines);
 
     // Agent 0 owns its lines, written back to the L2
     for (int unsigned index = 1; index <= lines; index++) begin
@@ -323,7 +380,7 @@
       join_none
     end
 
-    // The miss once the stream has run for a while, then the stream runs on
+    // The misses once the stream has run for a while, then the stream runs on
     while (now - stream_start < warmup || stream_start == 0) begin
       @(posedge clk_i);
       while (stream_start == 0 && scanned < events.size()) begin
@@ -339,60 +396,36 @@
         $fatal(1, "TEST FAILED: no stream");
       end
     end
-    issued = now;
-    ticket = env::issue(0, OP_LOAD, waiting);
-    while (now - issued < stream_cycles) @(posedge clk_i);
+    for (int unsigned miss = 0; miss < misses; miss++) begin
+      if (miss != 0) cycles(spacing);
+      issued[miss]  = now;
+      tickets[miss] = env::issue(0, OP_LOAD, waiting[miss]);
+    end
+    while (now - issued[0] < stream_cycles) @(posedge clk_i);
     hold_stream_stop = 1'b1;
     wait_all();
     filler_on = 1'b0;
     quiesce();
 
-    // The bound from the answers queued before the miss became ready
-    sent = request_sent(holder, waiting, REQ_GETS, issued);
-    ready_early = results[ticket].accept_cycle;
-    ready_late = ready_early + 64'(HitLatency);
+    // Each read against the answers queued before it became ready
     hold_answers(holder, base, answers);
     foreach (answers[index]) begin
       if (first_answer == 0 || answers[index].sent < first_answer) begin
         first_answer = answers[index].sent;
       end
       if (answers[index].sent > last_answer) last_answer = answers[index].sent;
-      if (answers[index].arrived <= ready_late && answers[index].sent >= ready_early) begin
-        ahead++;
-        if (answers[index].sent > last_before) last_before = answers[index].sent;
-      end
-      if (sent != 0 && answers[index].sent > sent) overtaken++;
     end
-    bound_last = (ahead == 0 ? ready_late : last_before) + 64'(limit);
-    bound_count = ready_late + 64'(ahead + 1) * 64'(limit);
-    $display(
-        "hold bound: %0d answers of the group from cycle %0d to %0d, miss accepted at %0d, request at %0d",
-        answers.size(), first_answer, last_answer, ready_early, sent);
-    $display(
-        "hold bound: waited %0d cycles after acceptance behind %0d answers queued before it, %0d answers left after it; bound %0d after the last queued answer (cycle %0d), %0d by count (cycle %0d)",
-        sent - ready_early, ahead, overtaken, limit, bound_last, (ahead + 1) * limit, bound_count);
-    if (sent == 0) begin
-      env::fail("hold bound: agent 0's read never left");
-      return;
-    end
-    if (ahead == 0) begin
-      env::fail("hold bound: no answer of the group was queued when the read became ready");
-    end
+    $display("hold bound: %0d answers of the group from cycle %0d to %0d", answers.size(),
+             first_answer, last_answer);
     if (last_answer < first_answer + 1500) begin
       env::fail($sformatf("hold bound: the stream lasted only %0d cycles",
                           last_answer - first_answer));
     end
-    if (sent > bound_last) begin
-      env::fail($sformatf(
-                "hold bound: read left in cycle %0d, %0d cycles after the last answer queued before it, bound %0d",
-                sent, sent - last_before, limit));
+    epoch.old_left = 0;
+    for (int unsigned miss = 0; miss < misses; miss++) begin
+      epoch = hold_judge($sformatf("hold bound, read %0d", miss), tickets[miss], waiting[miss],
+                         issued[miss], miss == 0 ? 0 : epoch.old_left, answers);
     end
-    if (sent > bound_count) begin
-      env::fail($sformatf(
-                "hold bound: read left %0d cycles after it became ready at the latest, bound %0d for %0d queued answers",
-                sent - ready_late, (ahead + 1) * limit, ahead));
-    end
-    if (overtaken == 0) env::fail("hold bound: the stream ended before the read left");
   endtask
 
   // A local store waits for every data answer of its own line
