@@ -508,6 +508,39 @@ Four agents (``dv/top/four_agents``)
      - Every read is answered, the request leaves after at least one answer
        of the group that left after it was accepted, and within 2N cycles of
        the last one. The wait is reported.
+   * - ``hold_bound``, ``hold_bound_two``
+     - Agent 0 owns six lines of one set with every token. At full data load
+       the other agents load them in turn, each with lines of its own from
+       memory in the same set between them, more lines than the set has ways,
+       so every load misses again and agent 0 answers with data for as long
+       as the readers run. After 400 cycles of answers agent 0 misses on
+       another line of the set, in ``hold_bound_two`` on a second one 16
+       cycles later, and the readers go on for at least 1,200 cycles more.
+       ``hold_bound`` also runs in ``full_ring_small`` and ``full_ring``,
+       with two lines per reader there.
+     - Each GETS leaves at most 2N cycles after the last answer of its group
+       queued by its epoch flip, and within 2Q x (2N - 1) + 2N - 1 cycles of
+       beginning to wait (protocol chapter, section Local order). The first
+       read flips when it begins to wait, the second in the cycle after the
+       last answer of the first one's old epoch left, if that is later.
+       Answers of the group still leave after each read, at least one was
+       queued ahead of it, and the answers span at least 1,500 cycles. Only
+       acceptance is seen at the ports, so a read counts as waiting one hit
+       latency after it, and every answer to a request that reached stop 0
+       by a flip counts as queued by it. Both bounds and the wait are
+       reported.
+   * - ``hold_own_line``
+     - Agent 0 owns a line and five more of its group, and agent 1 takes one
+       token of the line. At full data load agents 1 to 3 read the five
+       lines, agent 0 stores to the line 20 cycles later, and agents 2 and 3
+       read it 16 cycles before to 96 cycles after the store, in eight
+       rounds. In odd rounds agent 0's L1 loads the line first, so the store
+       is an upgrade. Also in the other four-agent builds.
+     - No GETM of agent 0 leaves stop 0 in or before the cycle a data
+       answer for its line leaves, where that answer's request reached
+       stop 0 before the GETM left. At least one such answer is decided
+       after the GETM became ready, and both an upgrade and a read-unique
+       store occur.
    * - ``err_token_count``, ``err_data_no_tokens``
      - Token messages with count 0, 17 to 31, and 16 with P, data messages
        with count 0 (P clear or set, clean or dirty) and 17 to 31, each sent
