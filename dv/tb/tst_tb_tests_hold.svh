@@ -282,6 +282,7 @@
     longint unsigned waits = accepted + 64'(HitLatency);
     hold_epoch_t epoch;
     longint unsigned bound;
+    longint unsigned began_left = 0;
     int unsigned ahead = 0;
     int unsigned overtaken = 0;
     epoch.flip = other_left + 1 > waits ? other_left + 1 : waits;
@@ -290,6 +291,9 @@
       if (answers[index].arrived <= epoch.flip && answers[index].sent >= accepted) begin
         ahead++;
         if (answers[index].sent > epoch.old_left) epoch.old_left = answers[index].sent;
+        if (answers[index].arrived <= waits && answers[index].sent > began_left) begin
+          began_left = answers[index].sent;
+        end
       end
       if (sent != 0 && answers[index].sent > sent) overtaken++;
     end
@@ -298,6 +302,8 @@
         "%s: accepted at %0d, epoch flip by %0d, request at %0d: waited %0d cycles behind %0d answers, %0d answers left after it; bounds cycle %0d (2N after the last answer queued by the flip) and cycle %0d (2Q x (2N - 1) + 2N - 1)",
         what, accepted, epoch.flip, sent, sent - accepted, ahead, overtaken, bound,
         waits + worst);
+    $display("%s: left %0d cycles after the last answer queued before it began to wait", what,
+             longint'(sent) - longint'(began_left));
     if (sent == 0) begin
       env::fail($sformatf("%s: agent 0's read never left", what));
       return epoch;
