@@ -1187,6 +1187,15 @@ Measured figures, all from the other simulator with seed 1:
      - 177 cycles behind 18 answers on 6 stops, 2,381 cycles behind 77 on
        16, each leaving 1 cycle after the last answer (bound 2N)
      - ``four_agents/hold_behind_data``, ``full_ring/hold_behind_data``
+   * - local read behind a stream of its group's data answers, full load
+     - 50 cycles behind 7 answers on 6 stops, 415 behind 14 on 16 stops and
+       511 behind 16 with 16-set caches, each within 2N cycles of the last
+       answer queued by its epoch flip, with 125, 39 and 41 answers of the
+       stream leaving after it. A second read 16 cycles after the first on 6
+       stops waits 99 cycles behind 14 answers, 44 cycles after the last
+       answer queued before it began to wait.
+     - ``four_agents/hold_bound``, ``full_ring/hold_bound``,
+       ``full_ring_small/hold_bound``, ``four_agents/hold_bound_two``
    * - reserved home slots passing empty, stores from every agent at full
        load, 16 stops
      - token 93 to 98%, data 61 to 72%, data messages delivered 1.19 to 1.22
