@@ -198,9 +198,10 @@
   } hold_answer_t;
 
   // The data answers a stop sent to other agents' requests for lines of a
-  // group, each with the cycle its request sat at the stop's input. An answer
-  // is matched to the first request of its dest for its line that came
-  // before it, and a request that the stop did not answer gets none.
+  // group, each with the cycle its request sat at the stop's input. A request
+  // takes the stop's first data message for its line and source that leaves
+  // after it arrives and before the source asks again, so a request the stop
+  // did not answer gets none.
   function automatic void hold_answers(int unsigned stop, line_addr_t group_line,
                                        ref hold_answer_t answers[$]);
     answers.delete();
@@ -256,9 +257,9 @@
   // the other epoch is empty, then waits until the old epoch has emptied, and
   // after that at most 2N - 1 cycles for a slot. The first read has no earlier
   // request of its group, so it flips when it begins to wait and leaves within
-  // 2N cycles of the last answer queued before that. The second finds the
-  // first one's old epoch still full, so it flips in the cycle after the last
-  // of those answers left and then waits for every answer queued up to then.
+  // 2N cycles of the last answer queued before that. The second may find the
+  // first one's old epoch still full. It then flips in the cycle after the
+  // last of those answers left, and waits for every answer queued up to then.
   // Each read must also leave within 2Q x (2N - 1) + 2N - 1 cycles of
   // beginning to wait, the chapter's bound for any request.
   //
