@@ -516,8 +516,9 @@ Four agents (``dv/top/four_agents``)
        as the readers run. After 400 cycles of answers agent 0 misses on
        another line of the set, in ``hold_bound_two`` on a second one 16
        cycles later, and the readers go on for at least 1,200 cycles more.
-       ``hold_bound`` also runs in ``full_ring_small`` and ``full_ring``,
-       with two lines per reader there.
+       Both also run in the other four-agent builds, and ``hold_bound`` in
+       ``full_ring_small`` and ``full_ring``, with two lines per reader
+       there.
      - Each GETS leaves at most 2N cycles after the last answer of its group
        queued by its epoch flip, and within 2Q x (2N - 1) + 2N - 1 cycles of
        beginning to wait (protocol chapter, section Local order). The first
