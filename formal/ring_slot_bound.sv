@@ -1,5 +1,6 @@
 // Home-slot reservation on a closed subring of Stops stops: a held offer is
-// placed within 2N-1 cycles once its stop is aligned
+// placed within 2N-1 cycles once its stop is aligned, and a snoop answer
+// within 2N-1 cycles of its request's arrival
 module ring_slot_bound #(
   parameter int unsigned Stops = 4
 ) (
@@ -7,12 +8,19 @@ module ring_slot_bound #(
   input logic               rst_ni,
   input logic [Stops-1:0]   offer_i,
   input logic [Stops-1:0]   reserve_i,
-  input logic [Stops-1:0]   remove_i
+  input logic [Stops-1:0]   remove_i,
+  input logic [Stops-1:0]   arrive_i
 );
 
   import tst_pkg::*;
 
   localparam int unsigned Bound = 2 * Stops - 1;
+
+  // Tracked answer: request in stage 0, in stage 1, answer offered, waiting
+  localparam logic [1:0] Idle = 2'd0;
+  localparam logic [1:0] Decide = 2'd1;
+  localparam logic [1:0] Offer = 2'd2;
+  localparam logic [1:0] Waiting = 2'd3;
 
   localparam tst_cfg_t Cfg = '{
       NUM_STOPS: Stops,
@@ -42,6 +50,8 @@ module ring_slot_bound #(
   logic  [Stops-1:0] fire;
   logic  [Stops-1:0] aligned;
   logic  [3:0]       wait_q[Stops];
+  logic  [1:0]       answer_q[Stops];
+  logic  [3:0]       answer_age_q[Stops];
 
   logic started_q = 1'b0;
 
@@ -69,6 +79,18 @@ module ring_slot_bound #(
     // An offer stays up until it is placed
     assign pending = pending_q[s] || offer_i[s];
 
+    // One tracked answer at a time. Its request arrives with nothing pending,
+    // the stop asks for its home slot in the arrival cycle and the next, and
+    // the answer is offered in the cycle after that.
+    always_comb begin
+      if (arrive_i[s]) begin
+        assume (rst_ni && aligned[s] && answer_q[s] == Idle && !pending_q[s]);
+        assume (reserve_i[s] && !offer_i[s]);
+      end
+      if (answer_q[s] == Decide) assume (reserve_i[s] && !offer_i[s]);
+      if (answer_q[s] == Offer) assume (offer_i[s]);
+    end
+
     tst_ring_slot #(
       .CFG(Cfg)
     ) u_slot (
@@ -92,6 +114,8 @@ module ring_slot_bound #(
         link_q[s]    <= '0;
         pending_q[s] <= 1'b0;
         wait_q[s]    <= '0;
+        answer_q[s]  <= Idle;
+        answer_age_q[s] <= '0;
       end else begin
         link_q[s].valid <= fire[s] || !free;
         link_q[s].want  <= want;
@@ -99,6 +123,18 @@ module ring_slot_bound #(
         link_q[s].hops  <= fire[s] ? 3'd1 : arriving.hops + 3'd1;
         pending_q[s]    <= pending && !fire[s];
         wait_q[s]       <= (pending && !fire[s] && aligned[s]) ? wait_q[s] + 4'd1 : '0;
+        case (answer_q[s])
+          Idle:    answer_q[s] <= arrive_i[s] ? Decide : Idle;
+          Decide:  answer_q[s] <= Offer;
+          default: answer_q[s] <= fire[s] ? Idle : Waiting;
+        endcase
+        answer_age_q[s] <= arrive_i[s] ? 4'd1 : answer_age_q[s] + 4'd1;
+      end
+    end
+
+    always_comb begin
+      if (rst_ni && (answer_q[s] == Offer || answer_q[s] == Waiting)) begin
+        assert (32'(answer_age_q[s]) <= Bound);
       end
     end
 
@@ -109,9 +145,12 @@ module ring_slot_bound #(
     end
   end
 
-  // The bound is met exactly at stop 2
+  // Both bounds are met exactly at stop 2
   always_comb begin
-    if (rst_ni) cover (32'(wait_q[2]) == Bound && fire[2]);
+    if (rst_ni) begin
+      cover (32'(wait_q[2]) == Bound && fire[2]);
+      cover (answer_q[2] == Waiting && 32'(answer_age_q[2]) == Bound && fire[2]);
+    end
   end
 
 endmodule
