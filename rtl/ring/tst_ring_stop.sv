@@ -26,6 +26,8 @@ module tst_ring_stop #(
   output ring_data_t                                        ring_data_o,
   output ring_req_t                                         snoop_req_o,
   input  tst_pkg::busy_line_t    [tst_pkg::SnoopStages-1:0] busy_i,
+  input  logic                                              reserve_tok_i,
+  input  logic                                              reserve_data_i,
   input  logic                                              ret_room_i,
   output ring_tok_t                                         ret_o,
   input  tst_pkg::mshr_view_t    [           CFG.MSHRS-1:0] mshr_view_i,
@@ -399,23 +401,9 @@ module tst_ring_stop #(
   // Token and data injection
   // ---------------------------------------------------------------------------
   // An answer is offered two cycles after its request arrives, and a ready
-  // answer can wait 2N-1 cycles for its reserved home slot. We reserve the home
-  // slots while any snooped request is in stage 0 or 1, before we know whether
-  // it draws an answer, so the wait counts from the request's arrival. A wrong
-  // guess leaves the home slot empty until it passes again.
-  logic snoop_q;
-  logic snoop_early;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      snoop_q <= 1'b0;
-    end else begin
-      snoop_q <= snoop_req_o.valid;
-    end
-  end
-
-  assign snoop_early = snoop_req_o.valid || snoop_q;
-
+  // answer can wait 2N-1 cycles for its reserved home slot. The snoop pipeline
+  // asks for the home slots from the arrival of a request that may draw an
+  // answer, so the wait counts from the arrival.
   assign tok_free  = !ring_tok_i.valid || tok_take || tok_error || tok_ret;
   assign data_free = !ring_data_i.valid || data_take || data_error || data_ret;
 
@@ -430,7 +418,7 @@ module tst_ring_stop #(
     .free_i   (tok_free),
     .pending_i(act && tok_inject_valid_i),
     .allowed_i(1'b1),
-    .reserve_i(snoop_early),
+    .reserve_i(reserve_tok_i),
     .fire_o   (tok_fire),
     .mark_o   (tok_mark),
     .want_o   (tok_want),
@@ -448,7 +436,7 @@ module tst_ring_stop #(
     .free_i   (data_free),
     .pending_i(act && data_inject_valid_i),
     .allowed_i(1'b1),
-    .reserve_i(snoop_early),
+    .reserve_i(reserve_data_i),
     .fire_o   (data_fire),
     .mark_o   (data_mark),
     .want_o   (data_want),

@@ -29,6 +29,8 @@ module tst_snoop_engine #(
   output tst_pkg::line_data_t                                  data_payload_o,
   output tst_pkg::queued_lines_t                               queued_o,
   output tst_pkg::queued_lines_t                               probing_o,
+  output logic                                                 reserve_tok_o,
+  output logic                                                 reserve_data_o,
   // tag array, snoop copy
   output tst_pkg::busy_line_t                                  tag_rd_o,
   input  tst_pkg::tag_way_t         [            CFG.WAYS-1:0] tag_rd_ways_i,
@@ -183,6 +185,8 @@ module tst_snoop_engine #(
     .push_valid_o      (pipe_push_valid),
     .push_o            (pipe_push),
     .answer_o          (pipe_answer),
+    .reserve_tok_o     (reserve_tok_o),
+    .reserve_data_o    (reserve_data_o),
     .error_o           (pipe_error)
   );
 

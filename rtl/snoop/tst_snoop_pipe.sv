@@ -60,6 +60,8 @@ module tst_snoop_pipe #(
   output logic                                                 push_valid_o,
   output desc_t                                                push_o,
   output logic                                                 answer_o,
+  output logic                                                 reserve_tok_o,
+  output logic                                                 reserve_data_o,
   output tst_pkg::error_event_t                                error_o
 );
 
@@ -428,6 +430,27 @@ module tst_snoop_pipe #(
     end
   end
 
+  // Home-slot reservation
+  // The home slot may pass while the request is still in stage 0, before the
+  // tags are read, and an answer that lets it go by can wait a whole extra
+  // revolution. So stage 0 asks for the slot unless the line has an
+  // outstanding MSHR (the request is then recorded, not answered), and only a
+  // write asks for the token slot, because a read is answered with data or
+  // not at all. Stage 1 asks only for the subring its answer will take.
+  logic s0_tok_sign;
+  logic s0_data_sign;
+  logic s1_data_answer;
+  logic s1_tok_answer;
+
+  assign s0_data_sign   = req_valid && !(|s0_out_hit);
+  assign s0_tok_sign    = s0_data_sign && (snoop_req_i.kind != REQ_GETS);
+
+  assign s1_data_answer = (from_victim && vst.prio) || (from_tag && st.prio);
+  assign s1_tok_answer  = (from_victim || from_tag || from_returns) && !s1_data_answer;
+
+  assign reserve_tok_o  = s0_tok_sign || s1_tok_answer;
+  assign reserve_data_o = s0_data_sign || s1_data_answer;
+
   // Side effects
   always_comb begin
     tag_wr_o.valid  = tag_change;
@@ -555,6 +578,21 @@ module tst_snoop_pipe #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     push_valid_o && push_o.desc.prio |-> push_o.open_valid)
   else $error("tst_snoop_pipe: open-message table full, merges for line %h would be lost", s1_addr);
+
+  // Every answer asked for its home slot in stage 1, and in stage 0 before it
+  logic check_tok_sign_q;
+  logic check_data_sign_q;
+
+  always_ff @(posedge clk_i) begin
+    check_tok_sign_q  <= s0_tok_sign;
+    check_data_sign_q <= s0_data_sign;
+  end
+
+  a_answer_reserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    answer_o |-> ((push_o.desc.data_src != SRC_NONE) ? reserve_data_o && check_data_sign_q
+                                                     : reserve_tok_o && check_tok_sign_q))
+  else $error("tst_snoop_pipe: answer for line %h without its home-slot reservation", s1_addr);
 
   a_prio_travels_with_data :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

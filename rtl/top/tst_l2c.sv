@@ -181,6 +181,9 @@ module tst_l2c #(
   // Ring stops and snoop engines
   for (genvar r = 0; r < MaxRings; r++) begin : g_ring
     if (r < Rings) begin : g_present
+      logic reserve_tok;
+      logic reserve_data;
+
       tst_ring_stop #(
         .CFG        (CFG),
         .RING       (r),
@@ -200,6 +203,8 @@ module tst_l2c #(
         .ring_data_o        (ring_data_o[r]),
         .snoop_req_o        (snoop_req[r]),
         .busy_i             (busy[r]),
+        .reserve_tok_i      (reserve_tok),
+        .reserve_data_i     (reserve_data),
         .ret_room_i         (ret_room[r]),
         .ret_o              (ret[r]),
         .mshr_view_i        (mshr_view),
@@ -246,6 +251,8 @@ module tst_l2c #(
         .data_payload_o     (data_payload[r]),
         .queued_o           (queued[r]),
         .probing_o          (probing[r]),
+        .reserve_tok_o      (reserve_tok),
+        .reserve_data_o     (reserve_data),
         .tag_rd_o           (snoop_tag_rd[r]),
         .tag_rd_ways_i      (snoop_tag_ways[r]),
         .tag_wr_o           (snoop_tag_wr[r]),

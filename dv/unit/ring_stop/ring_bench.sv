@@ -49,6 +49,8 @@ module ring_bench #(
 
   logic                  active          [N];
   logic                  room            [N];
+  logic                  reserve_tok     [N] = '{default: 1'b0};
+  logic                  reserve_data    [N] = '{default: 1'b0};
   mshr_view_t    [M-1:0] view            [N];
   busy_line_t            busy0           [N];
   busy_line_t            busy_late       [N] [LateStages];
@@ -138,6 +140,8 @@ module ring_bench #(
         .ring_data_o        (link_data[s]),
         .snoop_req_o        (snoop[s]),
         .busy_i             ({busy_late[s][2], busy_late[s][1], busy_late[s][0], busy0[s]}),
+        .reserve_tok_i      (reserve_tok[s]),
+        .reserve_data_i     (reserve_data[s]),
         .ret_room_i         (room[s]),
         .ret_o              (ret[s]),
         .mshr_view_i        (view[s]),
@@ -189,6 +193,7 @@ module ring_bench #(
   int                 p_tok;
   int                 p_data;
   int                 p_room;
+  int                 p_reserve;
   int                 p_view;
   int                 p_mem;
   int                 p_bad;
@@ -325,7 +330,6 @@ module ring_bench #(
   mshr_view_t [M-1:0] seen_view [N];
   bit         m_aligned     [N] [3];
   int         m_placed      [N] [3];
-  bit         m_snoop_q     [N];
   error_event_t exp_err     [N];
   int         req_sent_cycle[N] [$];
   line_addr_t req_sent_addr [N] [$];
@@ -575,8 +579,7 @@ module ring_bench #(
     bit         fire      [3];
     bit         own;
     bit         hold;
-    bit         snooped;
-    bit         reserve;
+    bit         reserve   [3];
     verdict_t   vt;
     verdict_t   vd;
     bit         data_ret;
@@ -596,9 +599,8 @@ module ring_bench #(
     marks_in = '{ri.mark, ti.mark, di.mark};
     wants_in = '{ri.want, ti.want, di.want};
 
-    // Home slots are reserved while a snooped request is in stage 0 or 1
-    snooped = act && ri.valid && int'(ri.source) != s;
-    reserve = snooped || m_snoop_q[s];
+    // Home slots asked for by the snoop pipeline
+    reserve = '{1'b0, reserve_tok[s], reserve_data[s]};
 
     // Slot numbering, counted from the marked slot
     for (int k = 0; k < 3; k++) begin
@@ -747,7 +749,7 @@ module ring_bench #(
     for (int k = 0; k < 3; k++) begin
       if (fire[k] && wants_in[k]) hit("filled own wanted slot");
       if (home[k] && pending[k] && !fire[k]) hit("want set");
-      if (k != SubReq && home[k] && reserve && !pending[k]) hit("want set ahead of an answer");
+      if (k != SubReq && home[k] && reserve[k] && !pending[k]) hit("want set ahead of an answer");
       if (pending[k] && free_slot[k] && wants_in[k] && !home[k] && m_aligned[s][k])
         hit("skipped a wanted slot");
       if (place[k]) hit("mark placed");
@@ -776,7 +778,8 @@ module ring_bench #(
       next_tok.store_pending = vt.after.store_pending;
     end
     next_tok.valid = fire[SubTok] || !free_slot[SubTok];
-    next_tok.want = home[SubTok] ? (pending[SubTok] && !fire[SubTok]) || reserve : wants_in[SubTok];
+    next_tok.want = home[SubTok] ? (pending[SubTok] && !fire[SubTok]) || reserve[SubTok]
+        : wants_in[SubTok];
     next_tok.mark = marks_in[SubTok] || place[SubTok];
 
     next_data = di;
@@ -793,7 +796,7 @@ module ring_bench #(
       next_data.store_pending = vd.after.store_pending;
     end
     next_data.valid = fire[SubData] || !free_slot[SubData];
-    next_data.want = home[SubData] ? (pending[SubData] && !fire[SubData]) || reserve
+    next_data.want = home[SubData] ? (pending[SubData] && !fire[SubData]) || reserve[SubData]
         : wants_in[SubData];
     next_data.mark = marks_in[SubData] || place[SubData];
 
@@ -853,7 +856,6 @@ module ring_bench #(
     end
 
     // Slot counters
-    m_snoop_q[s] = snooped;
     for (int k = 0; k < 3; k++) begin
       m_slot[s][k] = (idx[k] + 1) % N;
       m_aligned[s][k] = m_aligned[s][k] || marks_in[k];
@@ -867,7 +869,6 @@ module ring_bench #(
       m_placed[s][k] = 0;
       hs[s][k] = 0;
     end
-    m_snoop_q[s] = 0;
     exp_err[s] = '0;
     exp_set[s] = 0;
     exp_take_tok[s] = '0;
@@ -1222,8 +1223,10 @@ module ring_bench #(
       // anything else otherwise
       data_payload[s] <= (hs[s][SubData] && data_late[s]) ? late_line[s] : random_line();
       if (!rst_n[s]) begin
-        active[s] <= 1'b0;
-        room[s]   <= 1'b0;
+        active[s]       <= 1'b0;
+        room[s]         <= 1'b0;
+        reserve_tok[s]  <= 1'b0;
+        reserve_data[s] <= 1'b0;
         view[s]   <= '0;
         if (!keep_offers) begin
           req_valid[s]  <= 1'b0;
@@ -1252,6 +1255,8 @@ module ring_bench #(
       end
 
       room[s] <= force_room || chance(p_room);
+      reserve_tok[s] <= chance(p_reserve);
+      reserve_data[s] <= chance(p_reserve);
 
       if (hs[s][SubReq] || !req_valid[s]) begin
         if (keep_offering && chance(p_req)) begin
@@ -2014,6 +2019,7 @@ module ring_bench #(
           p_tok = 40;
           p_data = 40;
           p_room = 50;
+          p_reserve = 15;
           p_view = 30;
           p_mem = 20;
           p_bad = 10;
