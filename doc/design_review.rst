@@ -519,16 +519,23 @@ Rows marked open are listed in the README's known issues.
      - ``four_agents/hold_behind_data`` and the same test in the other
        builds with more than one agent
    * - F34
-     - Home slots are reserved while any snooped request is in stage 0 or 1.
-       Under stores from every agent at full load in the 16-stop ring, about
-       96% of the reserved token slots and 62 to 72% of the reserved data
-       slots come back empty, and the data subrings deliver 1.21 messages
-       per cycle against 1.62 to 1.70 when only real answers reserve.
+     - Home slots were reserved while any snooped request was in stage 0 or
+       1. Under stores from every agent at full load in the 16-stop ring,
+       about 96% of the reserved token slots and 62 to 72% of the reserved
+       data slots came back empty, and the data subrings delivered 1.21
+       messages per cycle against 1.62 to 1.74 when only real answers
+       reserve.
      - moderate
-     - Open. Reserving from the stage-1 decision alone lets a home slot that
-       passes in the arrival cycle go by, so the full-load bound becomes
-       2N + 1 = 33 cycles against a target of 32. The guess stays until
-       stage 0 has an exact sign of an answer or the answer path gains a
-       cycle. The figures are in the protocol chapter.
-     - ``full_ring_small/slot_use``, ``full_ring/slot_use``, and the same
-       test on a copy of the design that reserves only for answers
+     - Open, reduced. Stage 1 now reserves only for its answer, on the
+       subring the answer takes. Stage 0 still guesses, because a home slot
+       that passes in the arrival cycle would otherwise go by and the
+       full-load bound would become 2N + 1 = 33 cycles against a target of
+       32. Its guess leaves out lines with an outstanding MSHR and the token
+       slot for a read. That halves the token reservations and lifts the data
+       subrings to 1.43 to 1.44 messages per cycle, but 95 to 97% of the
+       reserved token slots and 54 to 67% of the data slots still come back
+       empty.
+       The figures are in the protocol chapter.
+     - ``full_ring_small/slot_use``, ``full_ring/slot_use``, the proof
+       ``ring_slot_bound``, and the same test on copies of the design with
+       other reservation rules

@@ -91,6 +91,11 @@ Channels
      - ring stop
      - ``ring_tok_t``, ``ring_data_t``
      - valid/ready, ready means injected this cycle
+   * - home-slot reservation
+     - snoop engine
+     - ring stop
+     - one bit each for the token and data subrings
+     - none, from stage 0 and stage 1 in the same cycle
    * - early data line
      - snoop engine
      - ring stop
@@ -472,6 +477,13 @@ freezes for its hand-on in the cycle a take arrives goes back to FINISH, and a
 passive forward is not offered in a cycle with an arriving take. Records come
 from stage 1, so a record that arrives with a take belongs to a request that was
 in stage 0 beside the message, and it counts after the message's requestors.
+
+The home-slot reservation bits reach only the want bits of the stop's token
+and data output registers, and only in a cycle where the home slot passes.
+Stage 0 forms them from the stop's input register and the MSHR view, and
+stage 1 from its answer decision, which puts the snoop tag compare in front
+of those two flops. The protocol chapter (section Home-slot reservation and
+the slot mark) gives the rule and the bound.
 
 Every valid/ready channel holds its valid and payload until accepted. The MSHR
 file raises its outbound push and its tag write only in a cycle where they are

@@ -377,20 +377,29 @@ exception is a return that finds no buffer room, which adds a revolution.
 
 A snoop answer is offered to the stop two cycles after its request arrives,
 so a home slot that passed in those two cycles would cost it a whole extra
-revolution. To avoid this, an agent's stop also sets the want bit of its
-token and data home slots while a snooped request is in snoop stage 0 or 1,
-before it knows whether the request draws an answer. A snoop answer then
-leaves within 2N = 32 cycles of its request's arrival at full load. The cost
-is that a guess for a request that draws no answer keeps the home slot empty
-until it passes again, and under heavy request traffic the home slots are
-reserved more often than they are used.
+revolution. The snoop pipeline therefore asks the stop to set the want bit of
+its home slots while the request is in stage 0 and stage 1. Stage 1 has
+decided and asks only for an answer that exists, on the subring it will take
+(data for an answer with P, tokens otherwise). Stage 0 has not read the tags
+yet, so it asks for both home slots for every request, with two exceptions
+that follow from flop state: a request for a line with an outstanding MSHR is
+recorded and never answered, and a GETS asks only for the data slot, because
+a read is answered with data or not at all. A snoop answer then leaves within
+2N = 32 cycles of its request's arrival at full load. The proof
+``ring_slot_bound`` shows the bound as 2N - 1 cycles from the arrival to the
+placement, and it fails when the stage-0 reservation is left out. Reserving
+only from the stage-1 decision lets a home slot that passes in the arrival
+cycle go by, and the answer can then take 2N + 1 = 33 cycles.
 
-The cost was measured by ``full_ring_small/slot_use``, which counts the
-reserved home slots that come back to their agent stop and those that leave
-it empty again, at full background load on the data subrings. We compared it
-with a copy of the design that reserves only from the stage-1 decision that
-an answer exists. The figures are per ring (ring 0, ring 1) and come from the
-second simulator with seed 1.
+A guess in stage 0 for a request that draws no answer keeps the home slot
+empty until it passes again. The cost was measured by
+``full_ring_small/slot_use``, which counts the reserved home slots that come
+back to their agent stop and those that leave it empty again, at full
+background load on the data subrings. The figures are per ring (ring 0,
+ring 1) and come from the second simulator with seed 1. Besides the design
+we ran three copies: the earlier rule (both home slots while any snooped
+request is in stage 0 or 1), the stage-0 guess without its exceptions, and
+stage 1 alone.
 
 .. list-table::
    :header-rows: 1
@@ -401,38 +410,63 @@ second simulator with seed 1.
      - data slots passing empty
      - data messages delivered per cycle
    * - agent 0 answers 26 reads, one at a time
-     - in stage 0 or 1 (the design)
+     - any request in stage 0 or 1 (earlier rule)
      - 47 of 47, none
      - 47 of 73, none
      - 1.895, 2.000
    * - the same
-     - only for an answer
+     - any request in stage 0, answers in stage 1
+     - 24 of 24, none
+     - 24 of 50, none
+     - 1.931, 2.000
+   * - the same
+     - stage-0 sign, answers in stage 1 (the design)
+     - none
+     - 24 of 50, none
+     - 1.931, 2.000
+   * - the same
+     - answers in stage 1 only (33 cycles)
      - none
      - 0 of 26, none
      - 1.968, 2.000
    * - every agent stores to a pool of 32 lines, 1000 cycles
-     - in stage 0 or 1 (the design)
+     - any request in stage 0 or 1 (earlier rule)
      - 407 of 421, 389 of 406
      - 327 of 456, 282 of 456
      - 1.206, 1.218
    * - the same
-     - only for an answer
-     - 30 of 30, 26 of 26
-     - 72 of 167, 73 of 190
-     - 1.622, 1.704
+     - any request in stage 0, answers in stage 1
+     - 270 of 278, 255 of 262
+     - 245 of 336, 209 of 348
+     - 1.411, 1.422
+   * - the same
+     - stage-0 sign, answers in stage 1 (the design)
+     - 210 of 217, 195 of 206
+     - 221 of 329, 182 of 337
+     - 1.434, 1.438
+   * - the same
+     - answers in stage 1 only (33 cycles)
+     - 4 of 4, 3 of 3
+     - 66 of 164, 60 of 173
+     - 1.623, 1.735
 
-The full-size ring (``full_ring/slot_use``, with the guess) gives the same
-picture: 48 of 74 reserved data slots pass empty in the first phase, and in
-the second 93 to 98% of the token and 61 to 69% of the data reservations, with
-1.198 and 1.193 data messages delivered per cycle.
+The full-size ring (``full_ring/slot_use``) gives the same picture. Under the
+earlier rule 48 of 74 reserved data slots pass empty in the first phase, and
+in the second 93 to 98% of the token and 61 to 69% of the data reservations,
+with 1.198 and 1.193 data messages delivered per cycle. Under the design it is
+24 of 50 in the first phase, and 97 to 98% and 59 to 74% in the second, with
+1.403 and 1.455 data messages delivered per cycle.
 
-Under heavy request traffic the guess reserves nearly every passage of every
-agent's home slots, and the data subrings deliver about a quarter fewer
-messages. The answers of the first phase took at most 27 cycles in both
-versions. We still reserve on the guess, because reserving from stage 1 lets
-a home slot that passes in the request's arrival cycle go by, and the answer
-can then take 2N + 1 = 33 cycles. Dropping the guess needs an exact early sign
-of an answer in stage 0, or a cycle gained elsewhere on the answer path.
+Under heavy stores the design reserves about half as many token slots and
+three quarters as many data slots as the earlier rule, and the data subrings
+deliver about a fifth more messages, but most of its stage-0 reservations
+still come back empty. Stage 1 alone would deliver another 13 to 21% and
+misses the 32-cycle bound. The tests do not show that miss: the first phase
+took at most 27 cycles in all four versions, and ``snoop_latency`` at full
+load at most 26 cycles under the earlier rule, the design and stage 1 alone
+(small caches), because no answered request met its home slot in its arrival
+cycle. An exact sign in stage 0 would need the line's state before the tag
+read returns it.
 
 Slot numbers come from the slot mark (see ``interface.rst``, section Ring).
 Stop 0 sets ``mark`` on the slot it drives in its first cycle after reset,

@@ -742,7 +742,9 @@ solver that runs out of its 300 CPU seconds is a failure.
    * - ``ring_slot_bound``
      - four ``tst_ring_slot`` on a closed subring, N = 4
      - An aligned stop places a held message within 2N-1 = 7 cycles, whatever
-       the other stops offer or reserve. The cover reaches a wait of exactly 7.
+       the other stops offer or reserve, and a snoop answer within 7 cycles
+       of its request's arrival when the stop reserves its home slot in the
+       arrival cycle and the next. The covers reach both waits of exactly 7.
      - abc pdr, complete
      - pass, 2 s and 2 s
    * - ``outq_order``
@@ -780,8 +782,10 @@ The assumptions of each harness are:
   injected token messages carry 1 to 16 tokens and no P. Arriving messages
   are unconstrained, so malformed ones and P returns are in the proof.
 * ``ring_slot_bound``: every message is removed by the N-th stop it reaches,
-  and an offer stays up until it is placed. A return that finds no buffer
-  room, which the protocol chapter allows a second revolution, is outside it.
+  and an offer stays up until it is placed. A tracked answer's request
+  arrives at an aligned stop with nothing pending, and its answer is offered
+  two cycles later. A return that finds no buffer room, which the protocol
+  chapter allows a second revolution, is outside it.
 * ``outq_order``: the window frees entries on its own and fills them only by
   inserts, and the pipeline pushes only within the queue's bound.
 * ``mshr_single_writer``: the file, the stop and the core port keep each

@@ -126,7 +126,7 @@ requirements'.
 | snoop answer after an L1 probe, idle ring | 6 cycles after the probe answer | 3 cycles clean and dirty | `full_ring/snoop_probe_latency` |
 | snoop answer after an L1 probe, ring 75% occupied | 6 cycles after the probe answer | at most 6 cycles clean and dirty | `full_ring/snoop_probe_latency` |
 | snoop answer after an L1 probe, random 75% load | reported only | 3 to 9 cycles | `full_ring/snoop_probe_latency` |
-| snoop answer at full load, one agent leaving reset late | 17 cycles, the specification's bound 6 + 2N-1 for N = 6 | 5 to 10 cycles | `four_agents/proto_slot_mark`, `proto_slot_mark_stop0` |
+| snoop answer at full load, one agent leaving reset late | 17 cycles, the specification's bound 6 + 2N-1 for N = 6 | 5 to 12 cycles | `four_agents/proto_slot_mark`, `proto_slot_mark_stop0` |
 | 14 agents store to one line, last store done | 400 cycles | 282 cycles, zero retries | `full_ring/all_writers`, `full_ring_small/all_writers` |
 | protocol models, every property | pass | pass, 171,160 and 324,402 states | `make model` |
 | line and branch coverage of the RTL | 90% per unit and in total | 100% of line points and 99.3% of branch points in total (617 of 617, 846 of 852), every unit at least 98.5% of branch points, 48 of 48 cover point bins hit | `make coverage` |
@@ -194,14 +194,15 @@ and reports them without failing.
   `full_ring`), but other agents' reads can keep that group's answers coming,
   so the wait has no bound of its own. A hold per line, or behind only the
   messages queued before the request, would bound it.
-- Home slots are reserved while any snooped request is in snoop stage 0 or
-  1, before the stop knows whether it must answer. With every agent storing
-  at full load (`full_ring_small/slot_use`), 62 to 72% of the reserved data
-  slots and 96% of the token slots come back empty, and the data subrings
-  deliver 1.21 messages per cycle against 1.62 to 1.70 when only real answers
-  reserve. Reserving only for answers would raise the full-load answer bound
-  to 33 cycles, past the 32-cycle target, so the guess stays for now (see
-  the protocol chapter, home-slot reservation).
+- Snoop stage 0 still reserves the home slots on a guess, before the tags are
+  read, for every passing request except those of lines with an outstanding
+  MSHR (and only the data slot for a read). With every agent storing at full
+  load (`full_ring_small/slot_use`), 95 to 97% of the reserved token slots
+  and 54 to 67% of the data slots come back empty, and the data subrings
+  deliver 1.43 to 1.44 messages per cycle against 1.62 to 1.74 when only
+  real answers reserve. Reserving only for answers would raise the full-load
+  answer bound to 33 cycles, past the 32-cycle target (see the protocol
+  chapter, home-slot reservation).
 - While four probes wait for held responses of their lines, the probe service
   takes no further probe until the L1 accepts one of those responses
   (`doc/interface.rst`, section Probes).
