@@ -15,6 +15,8 @@ elab_command = $(ELAB_TOOL) --top $(1) --ours syn/asap7_macros.sv $(2)
 
 # Synthesis of the full-size top at the slow corner
 SYNTH_TOOL := gatesyn tools/synth.tcl
+# The same with the modules of SYNTH_KEEP_MODULES kept, for the layout
+SYNTH_KEPT_TOOL := gatesyn tools/synth_kept.tcl
 synth_summary = awk '/^cells /{cells=$$2} /^worst slack /{slack=$$3} END{ \
   if (cells == "" || slack == "") exit 1; \
   printf "worst slack %s ps\ncells %s\n", slack, cells}' $(1)
@@ -22,9 +24,11 @@ synth_summary = awk '/^cells /{cells=$$2} /^worst slack /{slack=$$3} END{ \
 TOOL_VERSIONS := poppy --version; gatesyn --version; laypnr -version; eqcheck --version
 
 # Place and route: the stock flow with the router standing in for OpenROAD.
-# Run from the layout's own folder, which the flow takes as WORK_HOME.
+# Run from the layout's own folder, which the flow takes as WORK_HOME. Kept
+# modules keep their ports through repair, for the proof unit by unit.
 PNR_ROUTER := /usr/local/bin/laypnr
-pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1) OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(2)
+pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1) OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(2) \
+  PNR_KEEP_MODULES=1
 
 # Equivalence of a netlist to its RTL: a flat reference of the RTL, then the
 # job of tools/eqcheck.yaml. The checker refuses inputs in its own folder and
