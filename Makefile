@@ -70,7 +70,7 @@ VERILATOR_ERROR_RE := ^(\[[^]]*\] )?%(Error|Fatal)
 VERILATOR_SIM := verilator "$(VERILATOR_COMPILE)" "$(VERILATOR_RUN)" "$(VERILATOR_ERROR_RE)"
 TEST_SIMS := --sim $(VERILATOR_SIM) --sim $(SIM_NAME) "$(SIM_COMPILE)" "$(SIM_RUN)" "$(SIM_ERROR_RE)"
 
-.PHONY: all lint elab test regress coverage formal model synth pnr pnr-unit equiv gates mutants mutants-draw
+.PHONY: all lint elab test regress coverage formal model synth pnr pnr-small pnr-unit equiv gates mutants mutants-draw
 .PHONY: versions clean FORCE
 
 all: lint elab test
@@ -199,24 +199,40 @@ synth:
 	SYNTH_THREADS=$(SYNTH_THREADS) $(SYNTH_TOOL) > $(SYNTH_DIR)/synth.log 2>&1 || (tail -20 $(SYNTH_DIR)/synth.log; exit 1)
 	@$(call synth_summary,$(SYNTH_DIR)/results.txt) | tee $(SYNTH_DIR)/summary.txt
 
-# Layout of the 16-set build: synthesis, the flow from syn/config.mk in its
-# own folder, then the table of the flow's reports. PNR_CORES is kept low
-# because the machine is shared.
+# Layout of the full-size agent: synthesis with the units kept as modules, the
+# flow from syn/config.mk in its own folder, then the table of the flow's
+# reports. PNR_CORES is kept low because the machine is shared.
 PNR_DIR := $(BUILD)/pnr
-PNR_TOP := tst_l2c_build
-PNR_BUILD := BuildSmall
-PNR_CORES ?= 4
+PNR_TOP := tst_l2c
+PNR_CORES ?= 5
+PNR_KEEP := tst_ring_stop tst_snoop_engine tst_tag_array tst_data_array tst_mshr_file tst_core_port \
+  tst_evict tst_l2c_regs
 PNR_NETLIST := $(PNR_DIR)/synth/$(PNR_TOP).v
-PNR_RESULTS := $(PNR_DIR)/flow/results/asap7/tst_l2c_small/base
+PNR_RESULTS := $(PNR_DIR)/flow/results/asap7/tst_l2c/base
 
 pnr:
 	@mkdir -p $(PNR_DIR)/flow
-	@{ cat $(TOP_LIST); echo lint/tst_l2c_builds_pkg.sv; echo lint/tst_l2c_build.sv; } > $(PNR_DIR)/files.f
-	$(MAKE) --no-print-directory synth SYNTH_TOP=$(PNR_TOP) SYNTH_FILES=$(PNR_DIR)/files.f \
-	  SYNTH_DEFINES=TST_L2C_BUILD=$(PNR_BUILD) SYNTH_DIR=$(PNR_DIR)/synth
+	@cat $(TOP_LIST) > $(PNR_DIR)/files.f
+	$(MAKE) --no-print-directory synth SYNTH_TOOL="$(SYNTH_KEPT_TOOL)" SYNTH_KEEP_MODULES="$(PNR_KEEP)" \
+	  SYNTH_FILES=$(PNR_DIR)/files.f SYNTH_DIR=$(PNR_DIR)/synth
 	cd $(PNR_DIR)/flow && $(call pnr_flow,$(CURDIR)/syn/config.mk,$(PNR_CORES)) \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_NETLIST) > flow.log 2>&1 || (tail -30 flow.log; exit 1)
-	python3 syn/pnr_report.py $(PNR_DIR)/flow:tst_l2c_small | tee $(PNR_DIR)/table.txt
+	python3 syn/pnr_report.py $(PNR_DIR)/flow:tst_l2c | tee $(PNR_DIR)/table.txt
+
+# The 16-set build, flat, as a quicker run of the same flow
+SMALL_DIR := $(BUILD)/pnr_small
+SMALL_TOP := tst_l2c_build
+SMALL_BUILD := BuildSmall
+
+pnr-small:
+	@mkdir -p $(SMALL_DIR)/flow
+	@{ cat $(TOP_LIST); echo lint/tst_l2c_builds_pkg.sv; echo lint/tst_l2c_build.sv; } > $(SMALL_DIR)/files.f
+	$(MAKE) --no-print-directory synth SYNTH_TOP=$(SMALL_TOP) SYNTH_FILES=$(SMALL_DIR)/files.f \
+	  SYNTH_DEFINES=TST_L2C_BUILD=$(SMALL_BUILD) SYNTH_DIR=$(SMALL_DIR)/synth
+	cd $(SMALL_DIR)/flow && $(call pnr_flow,$(CURDIR)/syn/config.mk,$(PNR_CORES)) DESIGN_NAME=$(SMALL_TOP) \
+	  DESIGN_NICKNAME=tst_l2c_small OPENROAD_HIERARCHICAL=0 CORE_UTILIZATION=45 \
+	  SYNTH_NETLIST_FILES=$(CURDIR)/$(SMALL_DIR)/synth/$(SMALL_TOP).v > flow.log 2>&1 || (tail -30 flow.log; exit 1)
+	python3 syn/pnr_report.py $(SMALL_DIR)/flow:tst_l2c_small | tee $(SMALL_DIR)/table.txt
 
 # One unit at full size, in its own folder: make pnr-unit UNIT=ring
 UNIT ?=
@@ -231,7 +247,7 @@ pnr-unit:
 	$(MAKE) --no-print-directory synth SYNTH_TOP=$(unit_top.$(UNIT)) SYNTH_FILES=$(UNIT_DIR)/files.f \
 	  SYNTH_DIR=$(UNIT_DIR)/synth
 	cd $(UNIT_DIR)/flow && $(call pnr_flow,$(CURDIR)/syn/config.mk,$(PNR_CORES)) DESIGN_NAME=$(unit_top.$(UNIT)) \
-	  DESIGN_NICKNAME=$(UNIT) CORE_UTILIZATION=$(UNIT_UTILIZATION) SYNTH_NETLIST_FILES=$(CURDIR)/$(UNIT_DIR)/synth/$(unit_top.$(UNIT)).v \
+	  DESIGN_NICKNAME=$(UNIT) OPENROAD_HIERARCHICAL=0 CORE_UTILIZATION=$(UNIT_UTILIZATION) SYNTH_NETLIST_FILES=$(CURDIR)/$(UNIT_DIR)/synth/$(unit_top.$(UNIT)).v \
 	  > flow.log 2>&1 || (tail -30 flow.log; exit 1)
 	python3 syn/pnr_report.py $(UNIT_DIR)/flow:$(UNIT) | tee $(UNIT_DIR)/table.txt
 
