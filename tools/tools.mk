@@ -38,6 +38,9 @@ equiv_reference = gatesyn ref --top $(1) --ignore-assertions --findings $(4).fin
   $(foreach lib,$(3),--lib $(lib)) -o $(4) $(5)
 EQUIV_JOB := tools/eqcheck.yaml
 EQUIV_CHECK := eqcheck --config
+# The same for a netlist with kept units, one job for each unit and one for
+# the top's glue
+EQUIV_BY_UNIT := python3 tools/equiv_units.py
 
 # Gate-level simulation: the kit's cell models without their timing
 gate_sim = poppy sim -nospecify -f $(1) --top tb --seed $(2) $(3)

@@ -1,0 +1,186 @@
+#!/usr/bin/env python3
+"""Equivalence of a netlist with kept unit modules to its RTL, one unit at a time."""
+
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+INSTANCE_RE = re.compile(r"^\s*(\S+)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(\s*$")
+
+
+def top_module(netlist, top):
+    # The text of the top module, from its header to endmodule
+    lines = []
+    inside = False
+    with open(netlist) as text:
+        for line in text:
+            if not inside and re.match(rf"^module\s+{re.escape(top)}\s*\(", line):
+                inside = True
+            if inside:
+                lines.append(line)
+                if line.startswith("endmodule"):
+                    return lines
+    sys.exit(f"no module {top} in {netlist}")
+
+
+def plain_name(name):
+    return name.lstrip("\\").replace("/", ".")
+
+
+def unit_instances(top_lines, modules):
+    # Instances of the kept modules in the top: name -> module of the netlist
+    found = {}
+    for line in top_lines:
+        match = INSTANCE_RE.match(line)
+        if match and base_module(match.group(1)) in modules:
+            found[plain_name(match.group(2))] = match.group(1)
+    return found
+
+
+def base_module(name):
+    # tst_ring_stop__cd82e2f3$1 is a variant of tst_ring_stop built with one set of parameters
+    return re.sub(r"(__[0-9a-f]{8})?(\$\d+)?$", "", name)
+
+
+def variant_free(name):
+    return re.sub(r"\$\d+$", "", name)
+
+
+def run(command, log, cwd=None):
+    with open(log, "w") as out:
+        return subprocess.run(command, stdout=out, stderr=subprocess.STDOUT, cwd=cwd).returncode
+
+
+def link_inputs(source, target):
+    # The checker refuses symbolic links, so inputs are hard links or copies
+    if source.is_dir():
+        shutil.copytree(source, target, copy_function=link_or_copy)
+    else:
+        link_or_copy(source, target)
+
+
+def link_or_copy(source, target):
+    try:
+        os.link(source, target)
+    except OSError:
+        shutil.copy2(source, target)
+
+
+def write_job(template, part_dir, ref_top, netlist_top, libs, threads, budget):
+    boxes = part_dir / "in" / "ref.v.boxes"
+    text = Path(template).read_text()
+    text = text.replace("@REF_TOP@", ref_top).replace("@NETLIST_TOP@", netlist_top)
+    text = text.replace("@LIBS@", ", ".join(f"'{lib}'" for lib in libs))
+    text = text.replace("@THREADS@", str(threads)).replace("@BUDGET@", str(budget))
+    if not boxes.is_file():
+        text = text.replace("['in/ref.v', 'in/ref.v.boxes']", "'in/ref.v'")
+        text = text.replace("['in/netlist.v', 'in/ref.v.boxes']", "'in/netlist.v'")
+    (part_dir / "job.yaml").write_text(text)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--netlist", required=True, type=Path)
+    parser.add_argument("--top", required=True)
+    parser.add_argument("--files", required=True, type=Path, help="file list of the RTL")
+    parser.add_argument("--lib", action="append", default=[], help="Liberty files, cells first")
+    parser.add_argument("--stages", type=Path, help="stages of synthesis, as hints")
+    parser.add_argument("--job", required=True, type=Path, help="job template")
+    parser.add_argument("--out", required=True, type=Path)
+    parser.add_argument("--keep", nargs="+", required=True, help="modules kept in synthesis")
+    parser.add_argument("--part", action="append", default=[],
+                        help="NAME=INSTANCE[:PARAMETER=VALUE,..], one unit instance of the top")
+    parser.add_argument("--only", nargs="*", help="parts to run, by name; top is the glue")
+    parser.add_argument("--threads", type=int, default=2)
+    parser.add_argument("--budget", type=int, default=3600, help="wall seconds for each part")
+    args = parser.parse_args()
+
+    files = [line.strip() for line in args.files.read_text().splitlines() if line.strip()]
+    netlist = args.netlist.resolve()
+    top_lines = top_module(netlist, args.top)
+    instances = unit_instances(top_lines, set(args.keep))
+    args.out.mkdir(parents=True, exist_ok=True)
+
+    parts = []
+    for spec in args.part:
+        name, _, rest = spec.partition("=")
+        instance, _, parameters = rest.partition(":")
+        if instance not in instances:
+            sys.exit(f"no kept instance {instance} in the top of {netlist}")
+        netlist_module = instances[instance]
+        ref_top = base_module(netlist_module)
+        options = ["--top", ref_top]
+        for parameter in filter(None, parameters.split(",")):
+            options += ["-G", parameter]
+        parts.append((name, netlist_module, ref_top, options, files))
+    named = {name for name, *_ in parts}
+    missing = set(instances) - {spec.partition("=")[2].partition(":")[0] for spec in args.part}
+    if missing:
+        sys.exit(f"kept instances without a part: {' '.join(sorted(missing))}")
+
+    # The glue of the top is checked against the RTL elaborated with the same
+    # modules kept, because the units take type parameters, which a black box
+    # of the plain RTL cannot pass on
+    elaborated = args.out / "elab.sv"
+    script = args.out / "elab.tcl"
+    script.write_text(
+        "".join(f"read_liberty {lib}\n" for lib in args.lib)
+        + f"read_rtl -top {args.top} -ignore_assertions {' '.join(files)}\n"
+        + f"set_keep_hierarchy -in_place {{{' '.join(args.keep)}}}\n"
+        + f"write_elaborated_rtl -keep_hier {elaborated.resolve()}\n")
+    if run(["gatesyn", str(script.resolve())], args.out / "elab.log") != 0 or not elaborated.is_file():
+        sys.exit(f"elaboration failed, see {args.out / 'elab.log'}")
+    boxes = sorted({variant_free(module) for module in instances.values()})
+    glue = ["--top", args.top] + [word for box in boxes for word in ("--blackbox", box)]
+    parts.append(("top", args.top, args.top, glue, [str(elaborated.resolve())]))
+
+    results = []
+    for name, netlist_module, ref_top, options, sources in parts:
+        if args.only and name not in args.only:
+            continue
+        part_dir = args.out / name
+        shutil.rmtree(part_dir, ignore_errors=True)
+        (part_dir / "in").mkdir(parents=True)
+        ref = part_dir / "in" / "ref.v"
+        command = ["gatesyn", "ref", "--ignore-assertions", "-D", "SYNTHESIS", "--findings",
+                   str(part_dir / "ref.findings")] + options
+        command += [word for lib in args.lib for word in ("--lib", lib)] + ["-o", str(ref)] + sources
+        if run(command, part_dir / "ref.log") != 0:
+            results.append((name, netlist_module, "reference failed", 0))
+            continue
+        if name == "top":
+            # The candidate is the top alone, its units boxes of the reference
+            text = "".join(top_lines)
+            for module in set(instances.values()):
+                text = re.sub(rf"^(\s*){re.escape(module)}(\s)", rf"\g<1>{variant_free(module)}\g<2>", text,
+                              flags=re.MULTILINE)
+            (part_dir / "in" / "netlist.v").write_text(text)
+        else:
+            link_inputs(netlist, part_dir / "in" / "netlist.v")
+        if args.stages:
+            link_inputs(args.stages.resolve(), part_dir / "in" / "stages")
+        write_job(args.job, part_dir, ref_top, netlist_module, args.lib, args.threads, args.budget)
+        start = time.monotonic()
+        status = run(["eqcheck", "--config", "job.yaml"], part_dir / "run.log", cwd=part_dir)
+        seconds = time.monotonic() - start
+        verdict = {0: "equivalent", 1: "not equivalent", 2: "no answer"}.get(status, f"exit {status}")
+        results.append((name, netlist_module, verdict, seconds))
+        print(f"{name}: {verdict} ({seconds:.0f} s)", flush=True)
+
+    lines = ["| part | module | result | wall (s) |", "| ---- | ------ | ------ | -------- |"]
+    lines += [f"| {name} | {module} | {verdict} | {seconds:.0f} |" for name, module, verdict, seconds in results]
+    (args.out / "summary.txt").write_text("\n".join(lines) + "\n")
+    print("\n".join(lines))
+    passed = results and all(verdict == "equivalent" for _, _, verdict, _ in results)
+    if args.only is None and len(results) != len(named) + 1:
+        passed = False
+    return 0 if passed else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
