@@ -251,43 +251,59 @@ pnr-unit:
 	  > flow.log 2>&1 || (tail -30 flow.log; exit 1)
 	python3 syn/pnr_report.py $(UNIT_DIR)/flow:$(UNIT) | tee $(UNIT_DIR)/table.txt
 
-# Equivalence of a routed netlist to its RTL, with the synthesis stages as
-# hints: the 16-set build, or the unit of UNIT
+# Equivalence of the routed full-size netlist to its RTL, unit by unit with the
+# synthesis stages as hints: each kept unit against its own RTL, then the top's
+# glue with the units as boxes. EQUIV_NETLIST picks another netlist with the
+# same modules, such as the synthesized one, EQUIV_PARTS some of the parts
+# (top is the glue), and UNIT a unit laid out alone by make pnr-unit.
+EQUIV_THREADS ?= 2
+EQUIV_BUDGET ?= 3600
+EQUIV_UNITS := regs=u_regs data=u_data_array tag=u_tag_array core=u_core_port evict=u_evict mshr=u_mshr_file \
+  ring0=g_ring[0].g_present.u_ring_stop:RING=0 ring1=g_ring[1].g_present.u_ring_stop:RING=1 \
+  snoop0=g_ring[0].g_present.u_snoop_engine:RING=0 snoop1=g_ring[1].g_present.u_snoop_engine:RING=1
+EQUIV_PARTS ?=
 ifeq ($(UNIT),)
-EQUIV_TOP := $(PNR_TOP)
-EQUIV_FROM := $(PNR_DIR)
-EQUIV_DEFINES := SYNTHESIS TST_L2C_BUILD=$(PNR_BUILD)
-EQUIV_NETLIST := $(PNR_RESULTS)/6_final.v
+EQUIV_NETLIST ?= $(PNR_RESULTS)/6_final.v
+EQUIV_DIR ?= $(BUILD)/equiv
 else
 EQUIV_TOP := $(unit_top.$(UNIT))
-EQUIV_FROM := $(UNIT_DIR)
-EQUIV_DEFINES := SYNTHESIS
-EQUIV_NETLIST := $(UNIT_DIR)/flow/results/asap7/$(UNIT)/base/6_final.v
+EQUIV_NETLIST ?= $(UNIT_DIR)/flow/results/asap7/$(UNIT)/base/6_final.v
+EQUIV_DIR ?= $(BUILD)/equiv_$(UNIT)
 endif
-EQUIV_DIR := $(BUILD)/equiv$(if $(UNIT),_$(UNIT))
 
 equiv:
-	@test -f $(EQUIV_NETLIST) || { echo "no routed netlist $(EQUIV_NETLIST), run the layout first"; exit 1; }
+	@test -f $(EQUIV_NETLIST) || { echo "no netlist $(EQUIV_NETLIST), run the layout first"; exit 1; }
+ifeq ($(UNIT),)
+	@test -f $(PNR_DIR)/files.f || { echo "no $(PNR_DIR)/files.f, run make pnr first"; exit 1; }
+	$(EQUIV_BY_UNIT) --netlist $(EQUIV_NETLIST) --top $(PNR_TOP) --files $(PNR_DIR)/files.f \
+	  $(foreach lib,$(SLOW_CELL_LIBS) $(MACRO_LIBS),--lib $(lib)) --stages $(PNR_DIR)/synth/stages \
+	  --job $(EQUIV_JOB) --out $(EQUIV_DIR) --keep $(PNR_KEEP) $(addprefix --part=,$(EQUIV_UNITS)) \
+	  $(if $(EQUIV_PARTS),--only $(EQUIV_PARTS)) --threads $(EQUIV_THREADS) --budget $(EQUIV_BUDGET)
+else
 	@rm -rf $(EQUIV_DIR); mkdir -p $(EQUIV_DIR)/in
-	$(call equiv_reference,$(EQUIV_TOP),$(EQUIV_DEFINES),$(SLOW_CELL_LIBS) $(MACRO_LIBS), \
-	  $(EQUIV_DIR)/in/ref.v,$$(cat $(EQUIV_FROM)/files.f)) > $(EQUIV_DIR)/ref.log 2>&1 || (tail -20 $(EQUIV_DIR)/ref.log; exit 1)
+	$(call equiv_reference,$(EQUIV_TOP),SYNTHESIS,$(SLOW_CELL_LIBS) $(MACRO_LIBS), \
+	  $(EQUIV_DIR)/in/ref.v,$$(cat $(UNIT_DIR)/files.f)) > $(EQUIV_DIR)/ref.log 2>&1 || (tail -20 $(EQUIV_DIR)/ref.log; exit 1)
 	cp $(EQUIV_NETLIST) $(EQUIV_DIR)/in/netlist.v
-	cp -r $(EQUIV_FROM)/synth/stages $(EQUIV_DIR)/in/stages
-	sed -e 's|@TOP@|$(EQUIV_TOP)|' -e "s|@LIBS@|$$(printf "'%s', " $(SLOW_CELL_LIBS) $(MACRO_LIBS) | sed 's/, $$//')|" \
+	cp -r $(UNIT_DIR)/synth/stages $(EQUIV_DIR)/in/stages
+	sed -e 's|@REF_TOP@|$(EQUIV_TOP)|' -e 's|@NETLIST_TOP@|$(EQUIV_TOP)|' -e 's|@THREADS@|$(EQUIV_THREADS)|' \
+	  -e 's|@BUDGET@|$(EQUIV_BUDGET)|' -e "s|@LIBS@|$$(printf "'%s', " $(SLOW_CELL_LIBS) $(MACRO_LIBS) | sed 's/, $$//')|" \
 	  $(EQUIV_JOB) > $(EQUIV_DIR)/job.yaml
 	cd $(EQUIV_DIR) && $(EQUIV_CHECK) job.yaml > run.log 2>&1; status=$$?; tail -5 run.log; \
 	  echo "equivalence exit $$status"; exit $$status
+endif
 
-# Gate-level run of the full-size netlist from make synth: one top-level test,
-# with every control output checked for unknowns after a reset from X
-GATE_DIR := $(BUILD)/gates
+# Gate-level run of a full-size netlist, by default that of make synth: one
+# top-level test, with every control output checked for unknowns after a reset
+# from X. GATE_NETLIST picks another, such as the routed one of make pnr.
+GATE_NETLIST ?= $(BUILD)/synth/tst_l2c.v
+GATE_DIR ?= $(BUILD)/gates
 GATE_TEST ?= read_miss
 GATE_MODELS := $(sort $(wildcard $(ASAP7_PLATFORM)/verilog/stdcell/*RVT*.v)) $(ASAP7_PLATFORM)/verilog/stdcell/empty.v
 
 gates:
-	@test -f $(BUILD)/synth/tst_l2c.v || { echo "no full-size netlist, run make synth first"; exit 1; }
+	@test -f $(GATE_NETLIST) || { echo "no netlist $(GATE_NETLIST), run make synth or make pnr first"; exit 1; }
 	@mkdir -p $(GATE_DIR)
-	sed 's/^module tst_l2c\b/module tst_l2c_netlist/' $(BUILD)/synth/tst_l2c.v > $(GATE_DIR)/tst_l2c_netlist.v
+	sed 's/^module tst_l2c\b/module tst_l2c_netlist/' $(GATE_NETLIST) > $(GATE_DIR)/tst_l2c_netlist.v
 	{ cat dv/gate/files.f; echo $(GATE_DIR)/tst_l2c_netlist.v; printf '%s\n' $(GATE_MODELS); } > $(GATE_DIR)/files.f
 	$(call gate_sim,$(GATE_DIR)/files.f,1,+test=$(GATE_TEST) +seed=1) > $(GATE_DIR)/$(GATE_TEST).log 2>&1; \
 	  status=$$?; grep -E '^X CHECK|TEST (PASSED|FAILED)' $(GATE_DIR)/$(GATE_TEST).log; \
