@@ -44,7 +44,7 @@ def unit_instances(top_lines, modules):
 
 def base_module(name):
     # tst_ring_stop__cd82e2f3$1 is a variant of tst_ring_stop built with one set of parameters
-    return re.sub(r"(__[0-9a-f]{8})?(\$\d+)?$", "", name)
+    return re.sub(r"(__[0-9a-f]{8})?(\$\d+)?$", "", name.lstrip("\\"))
 
 
 def variant_free(name):
@@ -135,7 +135,7 @@ def main():
         + f"write_elaborated_rtl -keep_hier {elaborated.resolve()}\n")
     if run(["gatesyn", str(script.resolve())], args.out / "elab.log") != 0 or not elaborated.is_file():
         sys.exit(f"elaboration failed, see {args.out / 'elab.log'}")
-    boxes = sorted({variant_free(module) for module in instances.values()})
+    boxes = sorted({variant_free(module).lstrip("\\") for module in instances.values()})
     glue = ["--top", args.top] + [word for box in boxes for word in ("--blackbox", box)]
     parts.append(("top", args.top, args.top, glue, [str(elaborated.resolve())]))
 
@@ -164,7 +164,7 @@ def main():
             link_inputs(netlist, part_dir / "in" / "netlist.v")
         if args.stages:
             link_inputs(args.stages.resolve(), part_dir / "in" / "stages")
-        write_job(args.job, part_dir, ref_top, netlist_module, args.lib, args.threads, args.budget)
+        write_job(args.job, part_dir, ref_top, netlist_module.lstrip("\\"), args.lib, args.threads, args.budget)
         start = time.monotonic()
         status = run(["eqcheck", "--config", "job.yaml"], part_dir / "run.log", cwd=part_dir)
         seconds = time.monotonic() - start
