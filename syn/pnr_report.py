@@ -46,23 +46,26 @@ def count_drc(path):
     return sum(1 for line in path.read_text().splitlines() if line.startswith("violation type"))
 
 
-def runtime(log_dir):
-    # Every step's log ends with its elapsed time as [h:]m:s
+def step_times(log_dir):
+    # Every step's log ends with its elapsed time as [h:]m:s and its peak memory
     logs = sorted(log_dir.glob("[1-6]_*.log"))
     if not logs:
         raise MissingSection(f"no step logs in {log_dir}")
-    seconds = 0
+    steps = []
     for log in logs:
-        times = re.findall(r"Elapsed time: ([0-9:.]+)\[h:\]min:sec", log.read_text(errors="replace"))
+        text = log.read_text(errors="replace")
+        times = re.findall(r"Elapsed time: ([0-9:.]+)\[h:\]min:sec", text)
+        memory = re.findall(r"Peak memory: (\d+)KB", text)
         if not times:
             continue
         parts = [float(part) for part in times[-1].split(":")]
         while len(parts) < 3:
             parts.insert(0, 0.0)
-        seconds += parts[0] * 3600 + parts[1] * 60 + parts[2]
-    if seconds == 0:
+        seconds = parts[0] * 3600 + parts[1] * 60 + parts[2]
+        steps.append((log.stem, seconds, int(memory[-1]) / 1e6 if memory else 0.0))
+    if not steps:
         raise MissingSection(f"no elapsed times in the logs of {log_dir}")
-    return seconds
+    return steps
 
 
 def layout_row(work_home, nickname):
@@ -76,20 +79,45 @@ def layout_row(work_home, nickname):
     ]
     row += [f"{summary[f'{c} {k}']:.1f}" for c in CORNERS for k in ("setup", "hold")]
     width, height = summary["die"]
-    row += [f"{summary['area']:,.0f}", f"{width:.0f} x {height:.0f}", f"{runtime(logs) / 60:.0f}"]
+    steps = step_times(logs)
+    row += [f"{summary['area']:,.0f}", f"{width:.0f} x {height:.0f}"]
+    row += [f"{sum(seconds for _, seconds, _ in steps) / 60:.0f}", f"{max(peak for _, _, peak in steps):.1f}"]
     slacks = [summary[f"{c} {k}"] for c in CORNERS for k in ("setup", "hold")]
     met = summary["routed"] and row[2] == "0" and min(slacks) >= 0
     return row + ["yes" if met else "no"]
 
 
+def list_steps(layouts):
+    # Also for a layout that has not reached its final report
+    failed = False
+    for layout in layouts:
+        work_home, _, nickname = layout.rpartition(":")
+        logs = Path(work_home) / "logs" / "asap7" / nickname / "base"
+        try:
+            steps = step_times(logs)
+        except MissingSection as error:
+            print(f"{nickname}: {error}", file=sys.stderr)
+            failed = True
+            continue
+        print(f"| {nickname} step | time (min) | peak memory (GB) |")
+        print("| --- | --- | --- |")
+        for step, seconds, peak in steps:
+            print(f"| {step} | {seconds / 60:.1f} | {peak:.1f} |")
+    return 1 if failed else 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("layouts", nargs="+", metavar="WORK_HOME:NICKNAME")
+    parser.add_argument("--steps", action="store_true", help="list each step's time and peak memory instead")
     args = parser.parse_args()
+
+    if args.steps:
+        return list_steps(args.layouts)
 
     header = ["layout", "routed", "DRC"]
     header += [f"{c} {k} (ps)" for c in CORNERS for k in ("setup", "hold")]
-    header += ["cell area (um2)", "die (um)", "runtime (min)", "met"]
+    header += ["cell area (um2)", "die (um)", "runtime (min)", "peak memory (GB)", "met"]
     rows = []
     failed = False
     for layout in args.layouts:
