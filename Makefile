@@ -217,6 +217,7 @@ pnr:
 	  SYNTH_FILES=$(PNR_DIR)/files.f SYNTH_DIR=$(PNR_DIR)/synth
 	cd $(PNR_DIR)/flow && $(call pnr_flow,$(CURDIR)/syn/config.mk,$(PNR_CORES)) \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_NETLIST) > flow.log 2>&1 || (tail -30 flow.log; exit 1)
+	python3 syn/pnr_report.py --steps $(PNR_DIR)/flow:tst_l2c > $(PNR_DIR)/steps.txt
 	python3 syn/pnr_report.py $(PNR_DIR)/flow:tst_l2c | tee $(PNR_DIR)/table.txt
 
 # The 16-set build, flat, as a quicker run of the same flow
