@@ -11,16 +11,41 @@ which enter the flow through ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``.
 What is laid out
 ----------------
 
-The full-size agent is 376,597 cells after synthesis, far past the 40,000 at
-which a reduced layout is allowed. We lay out the 16-set build
-(``BuildSmall``: two rings, the exclusive grant, 16 sets, 16 MSHRs) whole,
-through the lint top ``tst_l2c_build``. It contains every unit and all of the
-control logic of the full size, and only the cache arrays are smaller. It is
-still 284,419 cells, because its tag arrays fall under the macro threshold
-and are built from flops (48,230 registers). Its data array is eight
-``fakeram7_64x256`` macros and its tag copies four ``fakeregfile_128x64``.
-We chose it over the full size because it is a quarter smaller and one run
-of the flow is easier to state than eight, one for each unit.
+We lay out the full-size agent, ``tst_l2c`` in its default configuration,
+because that is the block that goes on the chip. Its data array is 32
+``fakeram7_256x256`` macros and its tag copies 52 ``fakeregfile_128x64``,
+84 macros in all. Synthesis for the layout keeps the units as modules of
+their own (``tools/synth_kept.tcl``), so that the routed netlist can be
+proved equal to the RTL one unit at a time (section Equivalence). Each unit
+is still built where it stands, with the timing of the whole design. The
+kept units are the ring stop and snoop engine of each ring, the tag array,
+the data array, the MSHR file, the core port, the eviction unit and the
+register block. The glue between them (the reset synchronizer, the error and
+event gathering) stays in the top module.
+
+.. list-table::
+   :header-rows: 1
+
+   * - netlist
+     - cells
+     - registers
+     - area (um2)
+     - slack by synthesis's layout estimate
+   * - flat, ``make synth``
+     - 379,951
+     - 62,297
+     - 157,672
+     - +28 ps
+   * - units kept, ``make pnr``
+     - 394,893
+     - 61,796
+     - 158,639
+     - +11 ps
+
+The 16-set build (``BuildSmall``: two rings, the exclusive grant, 16 sets,
+16 MSHRs, 282,641 cells with its tag arrays in flops) stays as
+``make pnr-small``, a flat layout of the same flow. It is not part of the
+release criteria.
 
 Constraints
 -----------
@@ -46,9 +71,14 @@ The flow's settings
    * - setting
      - value
      - reason
+   * - ``OPENROAD_HIERARCHICAL``
+     - 1 (0 for ``make pnr-small`` and ``make pnr-unit``)
+     - the kept units stay modules with the ports of the RTL through every
+       step, for the proof unit by unit
    * - ``CORE_UTILIZATION``
-     - 45
-     - the macros and 18,000 tie cells need room beside the logic
+     - 40 (45 for ``make pnr-small``)
+     - the macros fill 104,000 um2 of the 158,600 um2 of cells, and with
+       their halos they take more than half of the core
    * - ``CORE_UTILIZATION`` of a unit
      - 20 (``UNIT_UTILIZATION``)
      - a unit's die is sized by its ports (the ring stop has 4,629 pins)
@@ -56,22 +86,34 @@ The flow's settings
      - ``-min_distance 1 -min_distance_in_tracks``
      - pins may take every track, for the same reason
    * - ``MACRO_PLACE_HALO``
-     - 2 2
-     - the kit's recommendation for its macros
+     - 5 5
+     - every pin of a RAM macro lies on M4 along one short edge (523 on a
+       data macro, 84 um long), and the router needs room beside that edge
+   * - ``CELL_PAD_IN_SITES_GLOBAL_PLACEMENT``, ``CELL_PAD_IN_SITES_DETAIL_PLACEMENT``
+     - 1, 1
+     - a free site beside every cell eases pin access on the lower metals;
+       the standard cells fill only a quarter of the core
    * - ``GDS_ALLOW_EMPTY``
      - ``fake.*``
      - the macros have no GDS
    * - ``REMOVE_ABC_BUFFERS``
      - 1
-     - the floorplan's setup repair is skipped, because the netlist is
-       already sized by synthesis
-   * - ``TNS_END_PERCENT``, ``SKIP_LAST_GASP``, ``SKIP_INCREMENTAL_REPAIR``
-     - 10, 1, 1
-     - setup repair is bounded, because the RTL misses the period at
-       synthesis and an unbounded repair runs for hours
+     - the floorplan's setup repair is skipped, because synthesis has sized
+       the netlist already; with it, the first 16-set attempt spent its
+       floorplan step on the reset's recovery checks
    * - ``HOLD_SLACK_MARGIN``
      - 10 ps
      - a little margin for the routed wires at the fast corner
+
+Setup repair runs in full. The bounds that the 16-set build had
+(``TNS_END_PERCENT`` 10, ``SKIP_LAST_GASP``, ``SKIP_INCREMENTAL_REPAIR``)
+were there because that RTL missed the period by a fifth at synthesis. The
+full size now meets it by synthesis's estimate, so they are gone.
+
+Every flop with an asynchronous reset is the kit's ``DFFASRHQNx1``, whose set
+input is tied high, so the flow's tie repair gives some 37,000 flops a tie
+cell each in the floorplan step. The router merges neighbouring tie cells
+again in its first repair, because ``TIE_SEPARATION`` stays at 0.
 
 Two hooks are used. ``syn/data_pins_only.tcl`` turns the recovery and
 removal checks off in the floorplan and global placement steps, because the
@@ -85,26 +127,141 @@ each corner with the extracted parasitics.
 Running it
 ----------
 
-``make pnr`` synthesizes the 16-set build into ``build/pnr/synth``, runs the
-flow in ``build/pnr/flow`` with ``NUM_CORES=4``, and prints the table of
+``make pnr`` synthesizes the full size with the units kept into
+``build/pnr/synth``, runs the flow in ``build/pnr/flow`` with
+``NUM_CORES=5`` (``PNR_CORES``), and prints the table of
 ``syn/pnr_report.py``. The script reads the summary above and the router's
-DRC report, and fails if a section is missing. ``make pnr-unit UNIT=ring``
-does the same for one unit at full size (the names are those of
-``make lint``'s units) in ``build/pnr_ring``. ``make equiv`` proves the routed
-16-set netlist equal to its RTL, and ``make equiv UNIT=ring`` a unit's.
-``make gates`` runs a top-level test on the full-size netlist of
-``make synth``. None of these runs in CI.
+DRC report, and fails if a section is missing. ``make pnr-small`` does the
+same for the 16-set build in ``build/pnr_small``, and
+``make pnr-unit UNIT=ring`` for one unit alone (the names are those of
+``make lint``'s units) in ``build/pnr_ring``. ``make equiv`` proves the
+routed full-size netlist equal to its RTL unit by unit, and
+``make equiv UNIT=ring`` a unit laid out alone. ``make gates`` runs a
+top-level test on the full-size netlist of ``make synth``, or on another
+full-size netlist given as ``GATE_NETLIST``. None of these runs in CI.
+
+A second call of the flow's make redoes every step unless it is told that
+the netlist and SDC it copied are old. To go on from the last finished step
+of ``make pnr``, run the flow's make in ``build/pnr/flow`` by hand with
+``-o`` and the paths of ``1_2_yosys.v``, ``1_2_yosys.sdc``, ``1_synth.sdc``
+and ``1_synth.odb`` in ``results/asap7/tst_l2c/base``.
 
 Results
 -------
 
 The pass criteria are: every net routed, no DRC violation from the router,
-and no negative setup slack at ``WC`` or hold slack at ``BC`` at 333 MHz.
+no negative setup slack at ``WC`` and no negative hold slack at ``BC`` at
+333 MHz on the extracted layout.
 
-The 16-set build has not been laid out cleanly. The first two attempts ran
-on a machine shared with seven other jobs, at a load of 60 to 100 on 8 cores.
-The third ran ``make pnr`` with 4 cores on the RTL of this version, whose
-synthesis gives worst slack -492 ps at the slow corner and 282,641 cells.
+Full size
+~~~~~~~~~
+
+The full size has not been laid out to the end yet. Both attempts below ran
+on the netlist with the units kept (394,893 cells) on the shared machine,
+where six other jobs ran simulations, syntheses and layouts beside them.
+Attempt 1 used ``make pnr``'s settings and the SDC of this version. It ran
+with ``NUM_CORES=5`` at a load average of 15 to 128 on 8 cores (median 74)
+for its first 80 minutes and 8 to 40 later. The kernel's out-of-memory
+killer ended its global placement twice, after 5 and 3 minutes in that step,
+when the machine had 0.2 to 0.9 GB left; the flow was started again from
+the last finished step each time, and the step times below count only the
+run that finished. Attempt 2 was started beside it with ``NUM_CORES=4``,
+once the load had fallen to about 15.
+
+Attempt 2 differs from attempt 1 in two ways. Its macros keep 12 um clear
+beside their pin edges and 4 um above and below (``MACRO_PLACE_HALO``
+``12 4``), because global routing of attempt 1 found its overflow at the
+macros (below). It also takes the port clock of the synthesis branch that was
+being written at the same time: every port is timed against a virtual clock
+that follows our clock tree, and hold repair after the tree has no buffer
+cap. These two changes are not in this branch's SDC and hooks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - attempt 1 (min)
+     - attempt 1 peak memory (GB)
+     - attempt 2 (min)
+     - attempt 2 peak memory (GB)
+   * - floorplan and macro placement
+     - 8.7
+     - 2.2
+     - 1.8
+     - 2.2
+   * - global placement
+     - 25.1
+     - 4.3
+     - 4.7
+     - 4.2
+   * - resizing and detailed placement
+     - 7.7
+     - 3.0
+     - 2.4
+     - 3.0
+   * - clock tree and its repair
+     - 19.8
+     - 6.5
+     - 11.2
+     - 6.5
+   * - global route and its repair
+     - over 40, still running
+     - 9.3 so far
+     - running
+     -
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - attempt 1
+     - attempt 2
+   * - die
+     - 637 x 637 um
+     - 637 x 637 um
+   * - clock tree at ``WC``
+     - latency 469 to 708 ps, skew 239 ps
+     - latency 611 to 626 ps, skew 15 ps
+   * - setup at ``WC`` after the tree's repair
+     - -362 ps, total -3,299 ns, 13,300 endpoints
+     - -657 ps, total -5,304 ns, 13,527 endpoints
+   * - hold after the tree's repair
+     - -702 ps, the repair stopped at its cap after 110,819 buffers
+     - met (+0.6 ps), after 133,424 buffers in all: 107,921 before the
+       flow's cap and the rest in the hook and the repairs after it
+   * - setup at ``WC`` after global route and repair
+     - -196 ps, total -903 ns, 12,211 endpoints (worst at ``core_req_ready_o``)
+     - running
+   * - hold after global route and repair
+     - -700 ps at the ring inputs, 13,283 more buffers
+     - running
+
+Global routing of attempt 1 left 1,307 tracks of overflow on 1,280 gcell
+edges, 893 of them on M6 and 245 on M4, and 1,019 of the 1,223 congested
+gcells lie within 6 um of a macro. The worst lie in the 6 um gaps between
+data macros that stand side by side with the pins of one facing the back of
+the other, so the 523 pins of each leave through M6 over the next macro. The
+router's own DRC count of either attempt is not known yet.
+
+Setup is limited in two places. The worst internal paths run from the tag
+array's snoop write register through the tag compare, the snoop engine's
+lookup and the data array's bank select into a data macro's ``ce_in``, across
+the units, which the macro placer puts up to 400 um apart. Under this
+version's SDC the outputs also lose the clock tree's 470 to 700 ps, and the
+inputs miss hold by as much, which is why attempt 2 took the port clock.
+Attempt 1's hold repair stopped at the flow's cap because the 60 ps
+uncertainty of the SDC also applies to hold, so that every register that
+loads straight from another needs a buffer.
+
+16-set build
+~~~~~~~~~~~~
+
+The 16-set build was laid out by ``make pnr`` before the full size, with the
+settings then in place (``CORE_UTILIZATION`` 45, ``MACRO_PLACE_HALO`` 2 2,
+setup repair bounded). It has not been laid out cleanly. The first two
+attempts ran on a machine shared with seven other jobs, at a load of 60 to
+100 on 8 cores. The third ran with 4 cores on the RTL of that version, whose
+synthesis gave worst slack -492 ps at the slow corner and 282,641 cells.
 
 .. list-table::
    :header-rows: 1
@@ -135,6 +292,9 @@ synthesis gives worst slack -492 ps at the slow corner and 282,641 cells.
      - after global route at ``WC``: setup -103.9 ps, hold -609.0 ps; cell
        area 65,389 um2 (51,817 um2 of standard cells, 13,572 um2 of macros)
        on the 350 x 350 um die
+
+Ring stop alone
+~~~~~~~~~~~~~~~
 
 To have the flow, its hooks and the table script tried end to end on a
 block that fits the machine's present load, one unit at full size is laid out
@@ -177,15 +337,88 @@ a change of constraints and has not been made.
 Equivalence
 -----------
 
-``make equiv`` writes a flat reference of the RTL with the synthesis tool,
-copies the routed netlist and the synthesis stages beside it, and runs the
-equivalence job in ``tools/``. The job compares the two with the tap,
-filler and decap cells left out, and treats the reference's one constant x as
-free to take either value, because synthesis was free to choose it. Only a
-proof of equivalence is a pass.
+A proof of a netlist of this size in one job has not fitted the machine:
+that of the flat 16-set build (284,419 cells) was ended by the out-of-memory
+killer after 42 minutes with no answer, and the full size was not tried
+whole. ``make equiv`` therefore proves the netlist unit by unit, which is why the layout keeps the units as modules
+(``tools/equiv_units.py``). There is one job for each unit instance and one
+for the top's glue, each in its own folder under ``build/equiv``:
 
-With no routed 16-set netlist, the job has so far been run on synthesized
-netlists, which are the flow's input:
+* a unit's reference is its own RTL module, written flat by the synthesis
+  tool's reference command with the parameters of its instance (the ring
+  stops and snoop engines differ only in ``RING``, the other units take the
+  defaults, as the top does). Its candidate is the unit's module in the
+  netlist, which is built to keep the ports of the RTL.
+* the glue's reference is the top with every unit as a black box. The units
+  take type parameters, which a black box of the plain RTL cannot pass on,
+  so this reference is written from the RTL as elaborated by the synthesis
+  tool with the same modules kept (``elab.sv``). Its candidate is the
+  netlist's top module alone, whose unit instances become the same boxes.
+  The checker compares the boxes at their pins.
+
+Every job compares with the tap, filler and decap cells left out, takes the
+synthesis stages as hints, and treats an x of the reference as free to take
+either value, because synthesis was free to choose it. Only exit 0 of every
+job is a pass. While the layout ran, each job had 2 threads and an hour.
+
+There is no routed full-size netlist yet. The jobs were run on the
+synthesized netlist with the units kept, which is the layout's input, by
+``make equiv EQUIV_NETLIST=build/pnr/synth/tst_l2c.v`` with ``EQUIV_PARTS``
+naming a few parts at a time:
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - module in the netlist
+     - result
+     - wall time
+   * - glue of the top
+     - ``tst_l2c``, 10 units as boxes
+     - equivalent, exit 0
+     - 7 s
+   * - register block
+     - ``tst_l2c_regs``
+     - equivalent, exit 0
+     - 54 s
+   * - data array (32 macros)
+     - ``tst_data_array``
+     - equivalent, exit 0
+     - 6 min 17 s
+   * - tag array (52 macros)
+     - ``tst_tag_array``
+     - equivalent, exit 0
+     - 6 min 47 s
+   * - core port
+     - ``tst_core_port``
+     - equivalent, exit 0
+     - 39 s
+   * - eviction unit
+     - ``tst_evict``
+     - equivalent, exit 0
+     - 23 s
+   * - MSHR file
+     - ``tst_mshr_file``
+     - equivalent, exit 0
+     - 41 min 36 s
+   * - ring stop 0 and 1
+     - ``tst_ring_stop__cd82e2f3$1``, ``tst_ring_stop__cd82e2f3``
+     - equivalent, exit 0
+     - 14 s, 15 s
+   * - snoop engine 0
+     - ``tst_snoop_engine__cb9e31cc``
+     - running when this was written
+     -
+   * - snoop engine 1
+     - ``tst_snoop_engine__7749bbca``
+     - running when this was written
+     -
+
+The routed netlist will differ from these by the layout's buffers, resized
+and rebuilt cones of logic (27,150 cones in attempt 1's first setup repair)
+and the clock tree, all inside the same modules.
+
+The earlier checks of smaller netlists still stand:
 
 .. list-table::
    :header-rows: 1
@@ -194,11 +427,7 @@ netlists, which are the flow's input:
      - command
      - result
      - wall time
-   * - routed 16-set build
-     - ``make equiv``
-     - not run, no routed netlist
-     -
-   * - synthesized 16-set build (284,419 cells)
+   * - synthesized 16-set build, flat (284,419 cells)
      - the job of ``make equiv``, by hand
      - exit 2 (no answer): the checker was ended by the out-of-memory killer
        after 2,476 s of search
@@ -216,9 +445,11 @@ Gate-level simulation
 ---------------------
 
 ``make gates`` runs one test of the one-agent directed set (``read_miss`` by
-default, ``GATE_TEST`` picks another) on the full-size netlist of
-``make synth`` in the second simulator, with the kit's cell models and no
-timing. The bench in ``dv/gate/`` is the top-level testbench with a 16-stop
+default, ``GATE_TEST`` picks another) on a full-size netlist in the second
+simulator, with the kit's cell models and no timing. The netlist is that of
+``make synth`` unless ``GATE_NETLIST`` names another, such as the one that
+``make pnr`` synthesizes with the units kept or the routed one. The bench in
+``dv/gate/`` is the top-level testbench with a 16-stop
 ring in the default configuration and the agent at stop 0, because the
 netlist is built for that configuration only. ``dv/gate/tst_l2c.sv`` stands in
 for the RTL top around the netlist, and ``dv/gate/tst_gate_macros.sv`` holds
@@ -232,27 +463,40 @@ the valids, readies, ``irq_o`` and the APB outputs are known, and reports an
 error otherwise. The eviction cover monitors of the testbench look inside the
 RTL and are left out of gate-level runs (``TST_GATE_LEVEL``).
 
-Measured by ``make gates`` on the netlist of ``make synth`` (376,597 cells),
-seed 1:
+Measured by ``make gates`` on this version's netlists, seed 1, while the
+machine was shared with the layouts and other jobs:
 
 .. list-table::
    :header-rows: 1
 
-   * - test
+   * - netlist
+     - test
      - result
      - cycles checked after reset
      - control outputs unknown
      - wall time
-   * - ``read_miss``
+   * - ``make synth``, flat (379,951 cells)
+     - ``read_miss``
      - TEST PASSED
      - 890
      - none
-     - 49 s
-   * - ``hit_latency`` (8 cycles on all three hits)
+     - 4 min 9 s
+   * - ``make pnr``'s synthesis, units kept (394,893 cells)
+     - ``read_miss``
      - TEST PASSED
-     - 1,068
+     - 890
      - none
-     - 53 s
+     - 33 s
+   * - routed full size
+     - ``read_miss``
+     - not run, no routed netlist yet
+     -
+     -
+     -
+
+The earlier version's netlist (376,597 cells) also passed ``hit_latency``
+with 8 cycles on all three hits and 1,068 cycles checked; that test was not
+run again on this version.
 
 To see that the check can fail, a copy of the stand-in with a constant x among
 the watched outputs was run once by hand. The simulator reported the error on
