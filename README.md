@@ -102,9 +102,9 @@ only, and the same options run in both simulators with 16 sets.
 | `make regress` | `make test` plus every `regress.list` | no |
 | `make model` | the Murphi models of the protocol and the snoop pipeline | no |
 | `make synth` | full-size synthesis and timing at the slow corner | no |
-| `make pnr`, `make pnr-unit UNIT=...` | synthesis and layout of the 16-set build, or of one unit at full size, then the table of the layout's reports (`doc/physical.rst`) | no |
-| `make equiv` | the routed netlist against its RTL | no |
-| `make gates` | a top-level test on the full-size netlist from `make synth`, started from unknown values | no |
+| `make pnr`, `make pnr-small`, `make pnr-unit UNIT=...` | synthesis and layout of the full-size agent with its 84 macros, of the 16-set build, or of one unit alone, then the table of the layout's reports (`doc/physical.rst`) | no |
+| `make equiv` | the routed full-size netlist against its RTL, one unit at a time | no |
+| `make gates` | a top-level test on a full-size netlist (that of `make synth`, or `GATE_NETLIST`), started from unknown values | no |
 
 `.ci/run` installs what it needs and runs the six CI targets. The tools behind
 each target are listed in `tools/README.rst`.
@@ -133,16 +133,17 @@ requirements'.
 | formal proofs of the ring stop's flow, the slot bound, the outbound queue, the MSHR entry's single writer and the evict unit's entries | every proof complete and passing | 5 of 5 complete and passing, every cover reached | `make formal` |
 | `.ci/run` on a clean clone, all six targets | about 30 minutes on 8 cores, well inside 2 hours on 2 | 52.5 minutes pinned to 6 cores of the 8 (the layout flow shared those cores for the first 35 minutes), 249 CPU minutes; pinned to 2 cores it had finished lint, elab and 15 of the 24 builds, and run no test, after 54 minutes (missed) | `.ci/run` |
 | full-size synthesis at the slow corner, 333 MHz | slack >= 0 | worst slack -686 ps, total negative slack -6,182 ns, 18,059 failing endpoints, 379,951 cells, 62,297 registers (missed) | `make synth` |
-| layout of the 16-set build (282,641 cells): routed, no router DRC, no negative setup slack at WC or hold slack at BC, 333 MHz | pass | missed after three attempts: the best reached detailed routing with 428 router DRC violations (106 shorts), and extraction refused it, so there is no sign-off timing; after global route setup -103.9 ps and hold -609.0 ps at WC (`doc/physical.rst`) | `make pnr` |
+| layout of the full-size agent (394,893 cells with the units kept, 84 macros): routed, no router DRC, no negative setup slack at WC or hold slack at BC, 333 MHz | pass | not finished after two attempts on the shared machine: attempt 1 (this version's SDC) reached global route, with setup -196 ps at WC after its repair and hold -700 ps at the ring inputs, and 1,307 tracks of routing overflow, four fifths of it beside the macros; attempt 2 (wider macro channels, ports on a clock that follows the tree) met hold after the clock tree with setup -657 ps; neither has a router DRC count yet (`doc/physical.rst`) | `make pnr` |
 | layout of the ring stop at full size (7,279 cells), same criteria | pass | routed, 0 DRC, setup +125.1 ps at WC and +549.4 ps at BC, hold -143.0 ps at WC and -106.8 ps at BC (missed), 1,480 um2 on a 72 x 72 um die | `make pnr-unit UNIT=ring` |
-| equivalence of the routed 16-set netlist to its RTL | exit 0 | not run, no clean routed netlist; the synthesized 16-set netlist gave exit 2 (no answer) after 42 minutes, ended by the out-of-memory killer | `make equiv` |
+| equivalence of the routed full-size netlist to its RTL, unit by unit | exit 0 for every unit and the glue | not run, no routed netlist yet; the synthesized netlist with the units kept: the glue, the register block, data array, tag array, core port, eviction unit, MSHR file and both ring stops equivalent (exit 0), the snoop engines not finished when this was written | `make equiv` |
 | equivalence of the routed ring stop to its RTL | exit 0 | exit 0 (equivalent), 30 s | `make equiv UNIT=ring` |
 | equivalence of the synthesized ring stop to its RTL | exit 0 | exit 0 (equivalent), 3 min 46 s | `make equiv UNIT=ring EQUIV_NETLIST=build/pnr_ring/synth/tst_ring_stop.v` |
-| full-size netlist of this version, one top-level test from X (`read_miss`, `hit_latency`) | TEST PASSED, every control output known after reset | both passed, control outputs known on all 890 and 1,068 cycles after reset, hit latency 8 cycles | `make gates` |
+| full-size netlist of this version, one top-level test from X (`read_miss`) | TEST PASSED, every control output known after reset | passed on the netlist of `make synth` (379,951 cells) and on that of `make pnr` with the units kept, control outputs known on all 890 cycles after reset; the routed netlist not run yet | `make gates` |
 
 The layout table printed by `syn/pnr_report.py` for the ring stop, with the
-commands of `make pnr-unit UNIT=ring` run one at a time (`make pnr` produced
-none for the 16-set build, whose final report is missing):
+commands of `make pnr-unit UNIT=ring` run one at a time, before the table
+gained its peak memory column (`make pnr` has produced none for the full
+size yet):
 
 | layout | routed | DRC | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | cell area (um2) | die (um) | runtime (min) | met |
 | ------ | ------ | --- | ------------- | ------------ | ------------- | ------------ | --------------- | -------- | ------------- | --- |
@@ -177,12 +178,17 @@ and reports them without failing.
   table, and it changed the ordering that the ring stop and MSHR file unit
   benches rely on. Registering the MSHR entries' push descriptors and the
   issue window's token-go effects are the next steps.
-- The layout of the 16-set build (`make pnr`) misses after three attempts.
-  The best ran to the final report with 428 router DRC violations (106
-  shorts), which extraction refused, so `syn/pnr_report.py` has no summary to
-  read and there is no sign-off timing; after global route setup was
-  -103.9 ps and hold -609.0 ps at WC. With no clean routed netlist, its
-  equivalence check (`make equiv`) has not run. See `doc/physical.rst`.
+- The full-size layout (`make pnr`) has not been finished. Global routing
+  of attempt 1 left 1,307 tracks of overflow, four fifths of it in the
+  narrow gaps between macros, and setup missed by 196 ps at WC on paths from
+  the tag array through the snoop engine into the data macros' enables and
+  at the outputs. Hold at the ports misses by 700 ps under this version's
+  SDC, whose port delays count from the ideal clock edge, and the hold
+  repair of the 60 ps uncertainty at every register-to-register path hits
+  the flow's buffer cap. Attempt 2, with wider macro channels and the port
+  clock on the tree, met hold but not setup (-657 ps after the clock tree).
+  There is no routed netlist yet, so `make equiv` and `make gates` have not
+  run on one. See `doc/physical.rst`.
 - The routed ring stop misses hold by 143 ps at WC and 107 ps at BC on paths
   from the ring inputs straight into take registers: the ports' minimum
   input delays count from the ideal clock edge while the registers' clock
