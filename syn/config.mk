@@ -16,9 +16,10 @@ export ADDITIONAL_LEFS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(ma
 export ADDITIONAL_LIBS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
-# Every RAM pin sits on M4 along one short edge, 523 of them on a data macro,
-# so macros keep 5 um clear all round for the router to reach them
-export MACRO_PLACE_HALO ?= 5 5
+# Every RAM pin sits on M4 along one long edge, 523 of them on a data macro,
+# and leaves sideways. With 5 um all round, global routing overflowed in the
+# gaps between macros that stand side by side, so the sides get 12 um.
+export MACRO_PLACE_HALO ?= 12 4
 
 # Slow corner for setup, fast corner for hold. The macros have one Liberty
 # view each, which serves both corners.
