@@ -78,7 +78,7 @@ The flow's settings
    * - ``CORE_UTILIZATION``
      - 40 (45 for ``make pnr-small``)
      - the macros fill 104,000 um2 of the 158,600 um2 of cells, and with
-       their halos they take more than half of the core
+       their halos they take 60% of the core
    * - ``CORE_UTILIZATION`` of a unit
      - 20 (``UNIT_UTILIZATION``)
      - a unit's die is sized by its ports (the ring stop has 4,629 pins)
@@ -86,9 +86,10 @@ The flow's settings
      - ``-min_distance 1 -min_distance_in_tracks``
      - pins may take every track, for the same reason
    * - ``MACRO_PLACE_HALO``
-     - 5 5
-     - every pin of a RAM macro lies on M4 along one short edge (523 on a
-       data macro, 84 um long), and the router needs room beside that edge
+     - 12 4
+     - every pin of a RAM macro lies on M4 along one long edge (523 on a
+       data macro, 84 um long) and leaves sideways; with 5 5 (attempt 1)
+       global routing overflowed in the gaps between macros side by side
    * - ``CELL_PAD_IN_SITES_GLOBAL_PLACEMENT``, ``CELL_PAD_IN_SITES_DETAIL_PLACEMENT``
      - 1, 1
      - a free site beside every cell eases pin access on the lower metals;
@@ -166,7 +167,9 @@ killer ended its global placement twice, after 5 and 3 minutes in that step,
 when the machine had 0.2 to 0.9 GB left; the flow was started again from
 the last finished step each time, and the step times below count only the
 run that finished. Attempt 2 was started beside it with ``NUM_CORES=4``,
-once the load had fallen to about 15.
+once the load had fallen to about 15; a first start with attempt 1's macro
+halos was stopped after 5 minutes, when attempt 1's global routing showed
+where its overflow lay.
 
 Attempt 2 differs from attempt 1 in two ways. Its macros keep 12 um clear
 beside their pin edges and 4 um above and below (``MACRO_PLACE_HALO``
