@@ -208,10 +208,16 @@ cap. These two changes are not in this branch's SDC and hooks.
      - 11.2
      - 6.5
    * - global route and its repair
-     - over 40, still running
-     - 9.3 so far
-     - running
+     - over 45, still running (no output after the hold repair for 25
+       minutes)
+     - 9.9 so far
+     - 9.2
+     - 6.9
+   * - detailed routing
+     - not reached
      -
+     - running
+     - 6.6 so far
 
 .. list-table::
    :header-rows: 1
@@ -232,19 +238,30 @@ cap. These two changes are not in this branch's SDC and hooks.
      - -702 ps, the repair stopped at its cap after 110,819 buffers
      - met (+0.6 ps), after 133,424 buffers in all: 107,921 before the
        flow's cap and the rest in the hook and the repairs after it
+   * - global routing overflow
+     - 1,307 tracks on 1,280 gcell edges, 1,019 of 1,223 congested gcells
+       within 6 um of a macro
+     - 1,103 tracks on 1,095 gcell edges, 1,059 of 1,090 congested gcells
+       within 13 um of a macro
    * - setup at ``WC`` after global route and repair
      - -196 ps, total -903 ns, 12,211 endpoints (worst at ``core_req_ready_o``)
-     - running
+     - -542 ps, total -3,988 ns, 13,357 endpoints (worst at a data macro)
    * - hold after global route and repair
      - -700 ps at the ring inputs, 13,283 more buffers
-     - running
+     - met (+1.0 ps), 14,968 more buffers
 
 Global routing of attempt 1 left 1,307 tracks of overflow on 1,280 gcell
 edges, 893 of them on M6 and 245 on M4, and 1,019 of the 1,223 congested
 gcells lie within 6 um of a macro. The worst lie in the 6 um gaps between
 data macros that stand side by side with the pins of one facing the back of
-the other, so the 523 pins of each leave through M6 over the next macro. The
-router's own DRC count of either attempt is not known yet.
+the other, so the 523 pins of each leave through M6 over the next macro.
+Twice the gap in attempt 2 moved the overflow but hardly lowered it: its
+tightest spot is right at the pin edge of a data macro, so the pins' own
+density and the cells crowding the halo's edge count more than the width of
+the gap. Pin access at the macros, through a placement blockage beside the
+pin edges or macros turned so that no two pin edges share a gap, is what we
+would try next. The router's own DRC count of either attempt is not known
+yet.
 
 Setup is limited in two places. The worst internal paths run from the tag
 array's snoop write register through the tag compare, the snoop engine's
