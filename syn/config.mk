@@ -17,8 +17,8 @@ export ADDITIONAL_LIBS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM
 export GDS_ALLOW_EMPTY = fake.*
 
 # Every RAM pin sits on M4 along one long edge, 523 of them on a data macro,
-# and leaves sideways. With 5 um all round, global routing overflowed in the
-# gaps between macros that stand side by side, so the sides get 12 um.
+# and leaves sideways. Global routing overflows beside those edges: 12 um at
+# the sides cut the overflow by a sixth against 5 um all round.
 export MACRO_PLACE_HALO ?= 12 4
 
 # Slow corner for setup, fast corner for hold. The macros have one Liberty
