@@ -88,8 +88,9 @@ The flow's settings
    * - ``MACRO_PLACE_HALO``
      - 12 4
      - every pin of a RAM macro lies on M4 along one long edge (523 on a
-       data macro, 84 um long) and leaves sideways; with 5 5 (attempt 1)
-       global routing overflowed in the gaps between macros side by side
+       data macro, 84 um long) and leaves sideways; global routing overflows
+       beside those edges, by 1,307 tracks with 5 5 (attempt 1) and 1,103
+       with 12 4 (attempt 2)
    * - ``CELL_PAD_IN_SITES_GLOBAL_PLACEMENT``, ``CELL_PAD_IN_SITES_DETAIL_PLACEMENT``
      - 1, 1
      - a free site beside every cell eases pin access on the lower metals;
