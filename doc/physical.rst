@@ -428,12 +428,19 @@ naming a few parts at a time:
      - 14 s, 15 s
    * - snoop engine 0
      - ``tst_snoop_engine__cb9e31cc``
-     - running when this was written
-     -
+     - no answer, exit 2: the hour's budget ran out with one output still
+       open, and the checker had left the synthesis stages out for lack of
+       time
+     - 60 min
    * - snoop engine 1
      - ``tst_snoop_engine__7749bbca``
      - running when this was written
      -
+
+So the synthesized full size is not yet proved: the snoop engines, each
+about a fifth of the design, need more than an hour on 2 threads. Stages
+written by a synthesis of the snoop engine alone, or a longer budget with
+more threads once the machine is free, are the next things to try.
 
 The routed netlist will differ from these by the layout's buffers, resized
 and rebuilt cones of logic (27,150 cones in attempt 1's first setup repair)
