@@ -135,7 +135,7 @@ requirements'.
 | full-size synthesis at the slow corner, 333 MHz | slack >= 0 | worst slack -686 ps, total negative slack -6,182 ns, 18,059 failing endpoints, 379,951 cells, 62,297 registers (missed) | `make synth` |
 | layout of the full-size agent (394,893 cells with the units kept, 84 macros): routed, no router DRC, no negative setup slack at WC or hold slack at BC, 333 MHz | pass | not finished after two attempts on the shared machine: attempt 1 (this version's SDC) reached global route, with setup -196 ps at WC after its repair and hold -700 ps at the ring inputs, and 1,307 tracks of routing overflow, four fifths of it beside the macros; attempt 2 (wider macro channels, ports on a clock that follows the tree) met hold after the clock tree with setup -657 ps; neither has a router DRC count yet (`doc/physical.rst`) | `make pnr` |
 | layout of the ring stop at full size (7,279 cells), same criteria | pass | routed, 0 DRC, setup +125.1 ps at WC and +549.4 ps at BC, hold -143.0 ps at WC and -106.8 ps at BC (missed), 1,480 um2 on a 72 x 72 um die | `make pnr-unit UNIT=ring` |
-| equivalence of the routed full-size netlist to its RTL, unit by unit | exit 0 for every unit and the glue | not run, no routed netlist yet; the synthesized netlist with the units kept: the glue, the register block, data array, tag array, core port, eviction unit, MSHR file and both ring stops equivalent (exit 0), the snoop engines not finished when this was written | `make equiv` |
+| equivalence of the routed full-size netlist to its RTL, unit by unit | exit 0 for every unit and the glue | not run, no routed netlist yet; the synthesized netlist with the units kept: the glue, the register block, data array, tag array, core port, eviction unit, MSHR file and both ring stops equivalent (exit 0), snoop engine 0 no answer (exit 2) after its hour on 2 threads, snoop engine 1 still running when this was written | `make equiv` |
 | equivalence of the routed ring stop to its RTL | exit 0 | exit 0 (equivalent), 30 s | `make equiv UNIT=ring` |
 | equivalence of the synthesized ring stop to its RTL | exit 0 | exit 0 (equivalent), 3 min 46 s | `make equiv UNIT=ring EQUIV_NETLIST=build/pnr_ring/synth/tst_ring_stop.v` |
 | full-size netlist of this version, one top-level test from X (`read_miss`) | TEST PASSED, every control output known after reset | passed on the netlist of `make synth` (379,951 cells) and on that of `make pnr` with the units kept, control outputs known on all 890 cycles after reset; the routed netlist not run yet | `make gates` |
@@ -189,6 +189,10 @@ and reports them without failing.
   clock on the tree, met hold but not setup (-657 ps after the clock tree).
   There is no routed netlist yet, so `make equiv` and `make gates` have not
   run on one. See `doc/physical.rst`.
+- The unit-by-unit proof of the synthesized full size (`make equiv` with
+  `EQUIV_NETLIST`) gives no answer for snoop engine 0 within its hour on 2
+  threads (exit 2); the glue and every other unit checked so far are
+  equivalent.
 - The routed ring stop misses hold by 143 ps at WC and 107 ps at BC on paths
   from the ring inputs straight into take registers: the ports' minimum
   input delays count from the ideal clock edge while the registers' clock
