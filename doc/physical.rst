@@ -430,11 +430,13 @@ naming a few parts at a time:
      - ``tst_snoop_engine__cb9e31cc``
      - no answer, exit 2: the hour's budget ran out with one output still
        open, and the checker had left the synthesis stages out for lack of
-       time
+       time. One of its processes was ended by the out-of-memory killer a
+       minute before the end, when the two layouts filled the machine.
      - 60 min
    * - snoop engine 1
      - ``tst_snoop_engine__7749bbca``
-     - running when this was written
+     - running when this was written; the out-of-memory killer ended one of
+       its processes after 17 minutes, and the checker went on with a new one
      -
 
 So the synthesized full size is not yet proved: the snoop engines, each
