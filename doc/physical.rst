@@ -217,8 +217,9 @@ cap. These two changes are not in this branch's SDC and hooks.
    * - detailed routing
      - not reached
      -
-     - running
-     - 6.6 so far
+     - running: 1,214 violations left before its fifth iteration, after
+       16 minutes
+     - 9.6 so far
 
 .. list-table::
    :header-rows: 1
