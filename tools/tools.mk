@@ -19,15 +19,18 @@ elab_command = $(ELAB_TOOL) --top $(1) --ours syn/asap7_macros.sv $(2)
 # clock was out of reach (FLOW-042) or a figure is missing.
 SYNTH_TOOL := gatesyn tools/synth.tcl
 synth_summary = python3 tools/synth_summary.py $(1)
+# The same with the modules of SYNTH_KEEP_MODULES kept, for the layout
+SYNTH_KEPT_TOOL := gatesyn tools/synth_kept.tcl
 
 TOOL_VERSIONS := poppy --version; gatesyn --version; laypnr -version; eqcheck --version
 
 # Place and route: the stock flow with the router standing in for OpenROAD.
 # Run from the layout's own folder, which the flow takes as WORK_HOME. The
-# hook before the clock tree has the SDC's virtual port clock follow the tree.
+# hook before the clock tree has the SDC's virtual port clock follow the tree,
+# and kept modules keep their ports through repair, for the proof unit by unit.
 PNR_ROUTER := /usr/local/bin/laypnr
 pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1) OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(2) \
-  PRE_CTS_TCL=$(CURDIR)/tools/port_clock.tcl
+  PRE_CTS_TCL=$(CURDIR)/tools/port_clock.tcl PNR_KEEP_MODULES=1
 
 # Equivalence of a netlist to its RTL: a flat reference of the RTL, then the
 # job of tools/eqcheck.yaml. The checker refuses inputs in its own folder and
@@ -37,6 +40,9 @@ equiv_reference = gatesyn ref --top $(1) --ignore-assertions --findings $(4).fin
   $(foreach lib,$(3),--lib $(lib)) -o $(4) $(5)
 EQUIV_JOB := tools/eqcheck.yaml
 EQUIV_CHECK := eqcheck --config
+# The same for a netlist with kept units, one job for each unit and one for
+# the top's glue
+EQUIV_BY_UNIT := python3 tools/equiv_units.py
 
 # Gate-level simulation: the kit's cell models without their timing
 gate_sim = poppy sim -nospecify -f $(1) --top tb --seed $(2) $(3)

@@ -102,9 +102,9 @@ only, and the same options run in both simulators with 16 sets.
 | `make regress` | `make test` plus every `regress.list` | no |
 | `make model` | the Murphi models of the protocol and the snoop pipeline | no |
 | `make synth` | full-size synthesis at the slow corner, with the slack of its layout estimate and, beside it, the ideal-clock slack before repair | no |
-| `make pnr`, `make pnr-unit UNIT=...` | synthesis and layout of the 16-set build, or of one unit at full size, then the table of the layout's reports (`doc/physical.rst`) | no |
-| `make equiv` | the routed netlist against its RTL | no |
-| `make gates` | a top-level test on the full-size netlist from `make synth`, started from unknown values | no |
+| `make pnr`, `make pnr-small`, `make pnr-unit UNIT=...` | synthesis and layout of the full-size agent with its 84 macros, of the 16-set build, or of one unit alone, then the table of the layout's reports (`doc/physical.rst`) | no |
+| `make equiv` | the routed full-size netlist against its RTL, one unit at a time | no |
+| `make gates` | a top-level test on a full-size netlist (that of `make synth`, or `GATE_NETLIST`), started from unknown values | no |
 
 `.ci/run` installs what it needs and runs the six CI targets. The tools behind
 each target are listed in `tools/README.rst`.
@@ -133,16 +133,16 @@ requirements'.
 | formal proofs of the ring stop's flow, the slot bound, the outbound queue, the MSHR entry's single writer and the evict unit's entries | every proof complete and passing | 5 of 5 complete and passing, every cover reached | `make formal` |
 | `.ci/run` on a clean clone, all six targets | about 30 minutes on 8 cores, well inside 2 hours on 2 | 52.5 minutes pinned to 6 cores of the 8 (the layout flow shared those cores for the first 35 minutes), 249 CPU minutes; pinned to 2 cores it had finished lint, elab and 15 of the 24 builds, and run no test, after 54 minutes (missed) | `.ci/run` |
 | full-size synthesis at the slow corner, 333 MHz | slack >= 0 | slack +3 ps by the layout estimate (met), latest path from the snoop engine of ring 0 into an MSHR entry's view register, 75 cells deep; 380,291 cells, 62,297 registers. Timed before repair with ideal clocks, worst slack -943 ps and total -6,673 ns (`doc/physical.rst`, Synthesis) | `make synth` |
-| layout of the 16-set build (282,641 cells): routed, no router DRC, no negative setup slack at WC or hold slack at BC, 333 MHz | pass | missed after three attempts: the best reached detailed routing with 428 router DRC violations (106 shorts), and extraction refused it, so there is no sign-off timing; after global route setup -103.9 ps and hold -609.0 ps at WC (`doc/physical.rst`) | `make pnr` |
+| layout of the full-size agent (394,893 cells with the units kept, 84 macros): routed, no router DRC, no negative setup slack at WC or hold slack at BC, 333 MHz | pass | not finished after two attempts on the shared machine: attempt 1 (this version's SDC) reached global route, with setup -196 ps at WC after its repair and hold -700 ps at the ring inputs, and 1,307 tracks of routing overflow, four fifths of it beside the macros; attempt 2 (wider macro channels, ports on a clock that follows the tree) met hold after the clock tree with setup -657 ps; neither has a router DRC count yet (`doc/physical.rst`) | `make pnr` |
 | layout of the ring stop at full size (7,214 cells), same criteria | pass | routed, 0 DRC, setup +1.9 ps at WC and +465.1 ps at BC, hold +5.4 ps at WC and +2.5 ps at BC (met), 2,435 um2 on a 71 x 71 um die, of which 14,890 hold buffers take about 1,000 um2 | `make pnr-unit UNIT=ring` |
-| equivalence of the routed 16-set netlist to its RTL | exit 0 | not run, no clean routed netlist; the synthesized 16-set netlist gave exit 2 (no answer) after 42 minutes, ended by the out-of-memory killer | `make equiv` |
+| equivalence of the routed full-size netlist to its RTL, unit by unit | exit 0 for every unit and the glue | not run, no routed netlist yet; the synthesized netlist with the units kept: the glue, the register block, data array, tag array, core port, eviction unit, MSHR file and both ring stops equivalent (exit 0), snoop engine 0 no answer (exit 2) after its hour on 2 threads, snoop engine 1 still running when this was written | `make equiv` |
 | equivalence of the routed ring stop to its RTL | exit 0 | exit 0 (equivalent), 13 s | `make equiv UNIT=ring` |
 | equivalence of the synthesized ring stop to its RTL | exit 0 | exit 0 (equivalent), 3 min 46 s | `make equiv UNIT=ring EQUIV_NETLIST=build/pnr_ring/synth/tst_ring_stop.v` |
-| full-size netlist of this version, one top-level test from X (`read_miss`, `hit_latency`) | TEST PASSED, every control output known after reset | both passed, control outputs known on all 890 and 1,068 cycles after reset, hit latency 8 cycles | `make gates` |
+| full-size netlist of this version, one top-level test from X (`read_miss`) | TEST PASSED, every control output known after reset | passed on the netlist of `make synth` (379,951 cells) and on that of `make pnr` with the units kept, control outputs known on all 890 cycles after reset; the routed netlist not run yet | `make gates` |
 
 The layout table printed by `make pnr-unit UNIT=ring` for the ring stop
-(`make pnr` produced none for the 16-set build, whose final report is
-missing):
+(`make pnr` has produced none for the full size, whose final report was not
+reached):
 
 | layout | routed | DRC | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | cell area (um2) | die (um) | runtime (min) | met |
 | ------ | ------ | --- | ------------- | ------------ | ------------- | ------------ | --------------- | -------- | ------------- | --- |
@@ -170,12 +170,21 @@ and reports them without failing.
   clocks, the same netlist misses by up to 943 ps, from the MSHR entries'
   heads into the data banks' row registers. Only the layout tells which of
   the two holds.
-- The layout of the 16-set build (`make pnr`) misses after three attempts.
-  The best ran to the final report with 428 router DRC violations (106
-  shorts), which extraction refused, so `syn/pnr_report.py` has no summary to
-  read and there is no sign-off timing; after global route setup was
-  -103.9 ps and hold -609.0 ps at WC. With no clean routed netlist, its
-  equivalence check (`make equiv`) has not run. See `doc/physical.rst`.
+- The full-size layout (`make pnr`) has not been finished. Global routing
+  of attempt 1 left 1,307 tracks of overflow, four fifths of it in the
+  narrow gaps between macros, and setup missed by 196 ps at WC on paths from
+  the tag array through the snoop engine into the data macros' enables and
+  at the outputs. Hold at the ports misses by 700 ps under this version's
+  SDC, whose port delays count from the ideal clock edge, and the hold
+  repair of the 60 ps uncertainty at every register-to-register path hits
+  the flow's buffer cap. Attempt 2, with wider macro channels and the port
+  clock on the tree, met hold but not setup (-657 ps after the clock tree).
+  There is no routed netlist yet, so `make equiv` and `make gates` have not
+  run on one. See `doc/physical.rst`.
+- The unit-by-unit proof of the synthesized full size (`make equiv` with
+  `EQUIV_NETLIST`) gives no answer for snoop engine 0 within its hour on 2
+  threads (exit 2); the glue and every other unit checked so far are
+  equivalent.
 - The routed ring stop meets hold only through 14,890 hold buffers, which
   take about 1,000 of its 2,435 um2, and its setup slack at WC falls to
   1.9 ps. With the port clock on the clock tree, each ring input and output
