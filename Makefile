@@ -146,9 +146,10 @@ test:
 	python3 dv/run_tests.py --jobs $(JOBS) $(TEST_SIMS) $(addprefix --only ,$(TEST_DIRS))
 
 # The release regression: every test of make test and those of the regress.list
-# files (more seeds, long soaks, the full-size option builds), in its own folder
+# files (more seeds, long soaks, the full-size option builds), each in both
+# simulators whatever ci_simulator.list says, in its own folder
 regress:
-	python3 dv/run_tests.py --jobs $(JOBS) $(TEST_SIMS) --lists tests.list regress.list \
+	python3 dv/run_tests.py --jobs $(JOBS) $(TEST_SIMS) --lists tests.list regress.list --every-simulator \
 	  --build $(BUILD)/regress $(addprefix --only ,$(TEST_DIRS))
 
 # Merges the coverage of make test's Verilator runs and reports it per unit.

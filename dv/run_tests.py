@@ -74,6 +74,26 @@ def repeated_names(directories):
     return repeated
 
 
+def skipped_simulators(directory):
+    """Simulators a directory never builds in, from its skip_simulators file."""
+    path = ROOT / directory / "skip_simulators"
+    if not path.exists():
+        return set()
+    return {line.split("#", 1)[0].strip() for line in path.read_text().splitlines()} - {""}
+
+
+def runs_in(sim_name, test, every_simulator=False):
+    """Whether a test runs in a simulator. A directory's ci_simulator.list names
+    the one simulator that CI runs a test in ('*' for every test of the
+    directory); make regress passes every_simulator and runs them in both."""
+    if sim_name in skipped_simulators(test.directory):
+        return False
+    if every_simulator:
+        return True
+    chosen = read_known_issues(ROOT / test.directory / "ci_simulator.list")
+    return chosen.get(test.name, chosen.get("*", sim_name)) == sim_name
+
+
 def read_known_issues(path):
     known = {}
     if path.exists():
@@ -219,6 +239,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=600, help="seconds per test")
     parser.add_argument("--compile-timeout", type=int, default=1200)
     parser.add_argument("--build", default=str(ROOT / "build" / "test"))
+    parser.add_argument("--every-simulator", action="store_true",
+                        help="run every test in every simulator, ignoring ci_simulator.list")
     parser.add_argument("--known", default=str(ROOT / "dv" / "known_issues.list"))
     parser.add_argument("--checks", action="append", default=[],
                         help="file of named check results (name pass|fail) to count too")
@@ -246,20 +268,19 @@ def main():
         print("0 passed, 1 failed")
         sys.exit(1)
 
-    # A directory may name simulators its tests skip, one a line, in a file
-    # 'skip_simulators', with the reason in a comment; each skip is printed
-    def runs_in(sim, directory):
-        names = ROOT / directory / "skip_simulators"
-        if not names.exists():
-            return True
-        skipped = [line.split("#", 1)[0].strip() for line in names.read_text().splitlines()]
-        return sim.name not in skipped
-
+    # Each directory is built in the simulators that run at least one of its tests
+    plan = {}
     for sim in sims:
-        for d in directories:
-            if not runs_in(sim, d):
-                print(f"SKIP  {sim.name} {d}: listed in {d}/skip_simulators", flush=True)
-    compiles = [(sim, d) for sim in sims for d in directories if runs_in(sim, d)]
+        for directory, tests in directories.items():
+            chosen = [test for test in tests if runs_in(sim.name, test, args.every_simulator)]
+            if sim.name in skipped_simulators(directory):
+                print(f"SKIP  {sim.name} {directory}: listed in {directory}/skip_simulators", flush=True)
+            elif len(chosen) < len(tests):
+                print(f"SKIP  {sim.name} {directory}: {len(tests) - len(chosen)} of {len(tests)} tests "
+                      f"run in one simulator in CI ({directory}/ci_simulator.list)", flush=True)
+            if chosen:
+                plan[sim.name, directory] = chosen
+    compiles = [(sim, d) for sim in sims for d in directories if (sim.name, d) in plan]
 
     # Builds share the cores. A top-level ring takes far longer to build than a
     # unit bench, so it gets half the cores and starts first, and a unit bench
@@ -312,6 +333,14 @@ def main():
     for key in repeated_names(directories):
         results.append(("tests.list", key, False))
         print(f"FAIL  {key}: listed twice", flush=True)
+
+    # A misspelt simulator in ci_simulator.list would leave a test unrun. The
+    # coverage target's reruns name Verilator alone and are not checked.
+    for tests in directories.values() if len(sims) > 1 else []:
+        for test in tests:
+            if not any(test in plan.get((sim.name, test.directory), []) for sim in sims):
+                results.append(("tests.list", test.key, False))
+                print(f"FAIL  {test.key}: runs in no simulator", flush=True)
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as build_pool, \
             concurrent.futures.ThreadPoolExecutor(args.jobs) as test_pool:
         pending = {build_pool.submit(build, sim, d): ("build", sim, d) for sim, d in compiles}
@@ -326,7 +355,7 @@ def main():
                     where = "" if ok else f", see {out / 'compile.log'}"
                     print(f"{status}  {sim.name} {item} ({seconds:.0f} s, {cpu:.0f} CPU s){where}",
                           flush=True)
-                    for test in directories[item]:
+                    for test in plan[sim.name, item]:
                         if ok:
                             waiting = test_pool.submit(test_when_free, next(queued), sim, test, out)
                             pending[waiting] = ("test", sim, test)

@@ -70,14 +70,12 @@ def stale_directories(directories, build_root):
 
 
 def verilator_directories(only):
+    """The tests that make test runs in Verilator, by directory."""
     found = {}
     for directory, tests in run_tests.discover(only, ["tests.list"]).items():
-        skip = ROOT / directory / "skip_simulators"
-        if skip.exists():
-            names = [line.split("#", 1)[0].strip() for line in skip.read_text().splitlines()]
-            if "verilator" in names:
-                continue
-        found[directory] = tests
+        chosen = [test for test in tests if run_tests.runs_in("verilator", test)]
+        if chosen:
+            found[directory] = chosen
     return found
 
 
