@@ -149,6 +149,109 @@ The other simulator starts from unknown values unless its command line in
 after time 0, so every asynchronous reset sees an edge whatever the start
 state, and the first clock edge comes with reset already asserted.
 
+CI and the regression
+~~~~~~~~~~~~~~~~~~~~~
+
+CI runs ``make test`` on a clean clone, and a CI run must finish within two
+hours on two cores, so not every test runs there in both simulators. A
+directory's ``ci_simulator.list`` names the one simulator that ``make test``
+runs a test in, one test a line with the simulator after its name, or ``*``
+for every test of the directory. A directory is built only in the simulators
+that run at least one of its tests, and a test that the file leaves with no
+simulator fails. ``make regress`` ignores these files and runs every test of
+``tests.list`` and ``regress.list`` in both simulators (``skip_simulators``
+still applies). A test leaves CI only into its own directory's
+``regress.list``, so the regression still runs every test in both simulators.
+
+CI builds in Verilator what the coverage needs: ``four_agents`` with both
+options on, ``four_agents_one_ring_no_exclusive`` with both off, and the core
+port's bench. Together they reach the same lines, branches and cover point bins
+as every Verilator build together (see `Coverage`_). The long tests of those
+two rings run in CI in Verilator only, where a run takes about a fifth of its
+time in the other simulator. Everything else runs in CI in the other simulator
+only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - directory
+     - ``make test`` (CI)
+     - added by ``make regress``
+   * - ``four_agents``
+     - 81 tests in Verilator, 58 of them also in the other simulator
+     - the other 23 in the other simulator, 9 more random seeds
+   * - ``four_agents_one_ring_no_exclusive``
+     - 45 tests in Verilator, 28 of them also in the other simulator
+     - the other 17 in the other simulator
+   * - ``four_agents_one_ring``, ``four_agents_no_exclusive``
+     - 38 and 37 tests in the other simulator
+     - every test in Verilator, the 8 spec-level sweeps, 9 more random seeds
+   * - ``full_ring``
+     - ``read_miss``, ``sharing`` and ``all_writers`` in the other simulator
+     - ``snoop_latency``, ``snoop_probe_latency``, ``hold_behind_data`` and
+       ``slot_use`` (never in Verilator)
+   * - ``full_ring_small``, ``one_agent``
+     - every test in the other simulator
+     - every test in Verilator
+   * - ``full_size_one_ring``, ``full_size_no_exclusive``,
+       ``full_size_one_ring_no_exclusive``
+     - not run
+     - every test in the other simulator (never in Verilator)
+   * - ``dv/unit/core_port``
+     - every test in both simulators
+     - nothing
+   * - the other unit benches
+     - every test in the other simulator
+     - every test in Verilator
+
+Cost of CI
+~~~~~~~~~~
+
+The table gives the CPU seconds of each part of ``.ci/run`` with the set
+above. Each part was measured separately on the shared 8-core machine while
+other jobs loaded it, and the parts were summed. The test figures are those that
+``dv/run_tests.py`` prints for every build and run, the others the CPU time
+of the make target. The figure of one build varies with the load
+(``four_agents`` took 834 CPU s in the run of the Status section and 536
+here).
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - CPU s
+   * - ``make lint``
+     - 72
+   * - ``make elab``
+     - 4
+   * - ``make test``, Verilator builds of ``four_agents`` (536),
+       ``four_agents_one_ring_no_exclusive`` (522) and ``dv/unit/core_port``
+       (153)
+     - 1,211
+   * - ``make test``, 146 Verilator runs (the longest
+       ``four_agents/victim_collect_race``, 74)
+     - 616
+   * - ``make test``, 299 runs in the other simulator (the longest
+       ``full_ring_small/snoop_latency``, 181, and ``snoop_probe_latency``,
+       144)
+     - 1,657
+   * - ``make coverage``
+     - 2
+   * - ``make mutants``, 30 mutants
+     - 207
+   * - ``make formal``, 5 proofs
+     - 35
+   * - total
+     - 3,803 (63 minutes)
+
+On two cores a Verilator build runs alone with two compiler jobs, and the runs
+share both cores, so ``.ci/run`` is expected to take about 35 minutes there.
+The earlier set, with every directory but ``full_ring`` and the full-size ones
+in both simulators, took 249 CPU minutes, most of it in the Verilator builds of
+``full_ring_small`` (1,809 CPU s) and the MSHR file's bench (1,440) and in the
+other simulator's runs of the spec-level sweeps and the ``full_ring`` load
+tests.
+
 Checks in every test
 --------------------
 
@@ -666,7 +769,10 @@ Full ring (``dv/top/full_ring``)
        back to their agent stop, how many of them left it empty, and the
        messages delivered per cycle. No reservation seen is a failure.
 
-``full_ring_small`` runs the same tests with 16-set caches.
+``full_ring_small`` runs the same tests with 16-set caches. In CI the load
+tests (``snoop_latency``, ``snoop_probe_latency``, ``hold_behind_data`` and
+``slot_use``) run in ``full_ring_small`` only, because each takes several
+minutes at full size. ``full_ring`` runs them in ``make regress``.
 
 Unit testbenches
 ----------------
@@ -1099,11 +1205,14 @@ Status
 ------
 
 The table gives the result of one run of ``.ci/run`` on a clean clone of this
-version, pinned to 6 of the machine's 8 cores. Every test passed in both
-simulators and ``dv/known_issues.list`` is empty. The coverage and mutant
-targets of that run failed on two script faults (both scripts still called
-the test runner's helpers with their old arguments); the fixed scripts were
-then run on the same build and results, and their figures are below.
+version, pinned to 6 of the machine's 8 cores, with the earlier CI set in
+which every directory but ``full_ring`` and the full-size ones ran in both
+simulators. The reduced set of `CI and the regression`_ has not yet been run
+as a whole. Every test passed in both simulators and
+``dv/known_issues.list`` is empty. The coverage and mutant targets of that run
+failed on two script faults (both scripts still called the test runner's
+helpers with their old arguments); the fixed scripts were then run on the same
+build and results, and their figures are below.
 
 .. list-table::
    :header-rows: 1
@@ -1253,10 +1362,11 @@ summary, fails the target, and so does a directory without data.
 ``make coverage TEST_DIRS=...`` reports on those directories alone and fails,
 because the figures are partial.
 
-The second simulator counts no coverage. The directories that run only there
-(``full_ring`` and the three ``full_size_*`` directories) therefore add
-nothing to the figures. Their options are built with 16 sets in the
-``four_agents`` directories, which do count.
+The second simulator counts no coverage, so only the tests that ``make test``
+runs in Verilator count: those of ``four_agents``,
+``four_agents_one_ring_no_exclusive`` and ``dv/unit/core_port`` (see
+`CI and the regression`_). The runs of ``make regress`` are written under
+``build/regress`` and are not merged.
 
 Exclusions
 ~~~~~~~~~~
@@ -1276,7 +1386,7 @@ same file. The list below gives the current entries.
      - points
      - reason
    * - ```ifndef SYNTHESIS`` blocks of every unit
-     - 28 in the unit benches' data
+     - 144 in the data of the CI set
      - assertions and the logic that only feeds them are not product code
 
 Figures
@@ -1285,9 +1395,10 @@ Figures
 Note that Verilator gives continuous assignments no point, so the figures
 cover the procedural blocks (``always_comb``, ``always_ff`` and functions).
 
-The figures below were measured by ``make coverage`` over the 352 Verilator
-runs of ``make test`` in 14 directories, in the clean-clone run of the
-Status section.
+The figures below were measured by ``dv/coverage/report_coverage.py`` over the
+146 Verilator runs of the CI set in 3 directories (see `Cost of CI`_). They
+are the same as those of ``make coverage`` over the 352 runs in 14 directories
+of the earlier set, in the clean-clone run of the Status section.
 
 .. list-table::
    :header-rows: 1
@@ -1359,7 +1470,10 @@ CPU s, their runs 1,290 CPU s and the other simulator's runs 6,115 CPU s.
      - 54 to 238
 
 The cost against a build without coverage was not measured on an idle
-machine.
+machine. At ``-O0`` the ``four_agents`` build took 338 CPU s against 536 at
+``-O1`` on the same day, but its runs were five to seven times slower
+(``read_miss`` 2.3 CPU s against 0.4, and ``spec_collect_token_snoop_0`` was
+stopped after 121 CPU s against 16), so the build stays at ``-O1``.
 
 Not covered yet
 ---------------

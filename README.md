@@ -70,11 +70,13 @@ is ASAP7.
 
 The test command is `make test`. It compiles every test directory under `dv/`
 that has a `tests.list` in Verilator and in the second simulator and runs each
-test. `dv/known_issues.list` names tests known to fail, which run and are
-reported without failing the suite. `make regress` runs the same tests and,
-in addition, those of every `regress.list` (more seeds of the random tests
-and the full-size option builds). It is the release regression and stays out
-of CI. The top-level directories cover the eight builds:
+test, except that a directory's `ci_simulator.list` can name the one simulator
+that a test runs in. `dv/known_issues.list` names tests known to fail, which
+run and are reported without failing the suite. `make regress` runs the same
+tests and, in addition, those of every `regress.list` (more seeds of the
+random tests, the long load tests and the full-size option builds), each in
+both simulators. It is the release regression and stays out of CI. The
+top-level directories cover the eight builds:
 
 | rings | exclusive grant | sets | test directories |
 |---|---|---|---|
@@ -87,19 +89,23 @@ of CI. The top-level directories cover the eight builds:
 | 2 | off | 16 | `four_agents_no_exclusive` |
 | 1 | off | 16 | `four_agents_one_ring_no_exclusive` |
 
-A full-size four-agent ring takes about 300 CPU seconds to build in
-Verilator, so the full-size option directories run in the second simulator
-only, and the same options run in both simulators with 16 sets.
+CI must finish within two hours on two cores. Its Verilator builds are
+therefore limited to what the coverage needs: `four_agents`,
+`four_agents_one_ring_no_exclusive` and the core port's unit bench. The long
+tests of those two rings run in CI in Verilator only. Every other directory
+runs in CI in the second simulator only, the spec-level sweeps of the two
+single-option rings and the load tests of `full_ring` run in `make regress`
+only, and `doc/test_plan.rst` (Running) lists where each directory runs.
 
 | target | what it does | in CI |
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on all eight builds, and the formatter check of every RTL file against `lint/verible_format.flags` | yes |
 | `make elab` | the synthesis tool's checks for latches, loops and drivers, on all eight builds | yes |
-| `make test` | the tests of every `tests.list`, in both simulators | yes |
+| `make test` | the tests of every `tests.list`, in both simulators or in the one named by `ci_simulator.list` | yes |
 | `make coverage` | merges the line, branch and cover point counts of `make test`'s Verilator runs and checks 90% per unit (`doc/test_plan.rst`, Coverage) | yes |
 | `make formal` | the SymbiYosys proofs in `formal/` (`doc/test_plan.rst`, Formal proofs) | yes |
 | `make mutants` | planted test bugs of `dv/mutants/mutants.tsv` against their units' tests | yes |
-| `make regress` | `make test` plus every `regress.list` | no |
+| `make regress` | `make test` plus every `regress.list`, every test in both simulators | no |
 | `make model` | the Murphi models of the protocol and the snoop pipeline | no |
 | `make synth` | full-size synthesis at the slow corner, with the slack of its layout estimate and, beside it, the ideal-clock slack before repair | no |
 | `make pnr`, `make pnr-unit UNIT=...` | synthesis and layout of the 16-set build, or of one unit at full size, then the table of the layout's reports (`doc/physical.rst`) | no |
@@ -112,8 +118,9 @@ each target are listed in `tools/README.rst`.
 ## Measured results
 
 Figures below were measured by the named test, run by `make test` in the
-second simulator with seed 1, unless another target is named. Targets are the
-requirements'.
+second simulator with seed 1, unless another target is named. The load tests
+of `full_ring` have since moved to `make regress`, and CI runs them in
+`full_ring_small`. Targets are the requirements'.
 
 | figure | target | measured | where |
 |---|---|---|---|
@@ -131,7 +138,7 @@ requirements'.
 | protocol models, every property | pass | pass, 171,160 and 324,402 states | `make model` |
 | line and branch coverage of the RTL | 90% per unit and in total | 100% of line points and 99.3% of branch points in total (617 of 617, 846 of 852), every unit at least 98.5% of branch points, 48 of 48 cover point bins hit | `make coverage` |
 | formal proofs of the ring stop's flow, the slot bound, the outbound queue, the MSHR entry's single writer and the evict unit's entries | every proof complete and passing | 5 of 5 complete and passing, every cover reached | `make formal` |
-| `.ci/run` on a clean clone, all six targets | about 30 minutes on 8 cores, well inside 2 hours on 2 | 52.5 minutes pinned to 6 cores of the 8 (the layout flow shared those cores for the first 35 minutes), 249 CPU minutes; pinned to 2 cores it had finished lint, elab and 15 of the 24 builds, and run no test, after 54 minutes (missed) | `.ci/run` |
+| `.ci/run` on a clean clone, all six targets | about 30 minutes on 8 cores, well inside 2 hours on 2 | not yet run with this version's CI set. Its parts, each measured separately on the shared 8-core machine, add up to 3,803 CPU s (63 CPU minutes), so about 35 minutes are expected on 2 cores (`doc/test_plan.rst`, Cost of CI). The earlier, larger set took 52.5 minutes pinned to 6 cores and 249 CPU minutes | `.ci/run` |
 | full-size synthesis at the slow corner, 333 MHz | slack >= 0 | slack +3 ps by the layout estimate (met), latest path from the snoop engine of ring 0 into an MSHR entry's view register, 75 cells deep; 380,291 cells, 62,297 registers. Timed before repair with ideal clocks, worst slack -943 ps and total -6,673 ns (`doc/physical.rst`, Synthesis) | `make synth` |
 | layout of the 16-set build (282,641 cells): routed, no router DRC, no negative setup slack at WC or hold slack at BC, 333 MHz | pass | missed after three attempts: the best reached detailed routing with 428 router DRC violations (106 shorts), and extraction refused it, so there is no sign-off timing; after global route setup -103.9 ps and hold -609.0 ps at WC (`doc/physical.rst`) | `make pnr` |
 | layout of the ring stop at full size (7,214 cells), same criteria | pass | routed, 0 DRC, setup +1.9 ps at WC and +465.1 ps at BC, hold +5.4 ps at WC and +2.5 ps at BC (met), 2,435 um2 on a 71 x 71 um die, of which 14,890 hold buffers take about 1,000 um2 | `make pnr-unit UNIT=ring` |
@@ -209,12 +216,12 @@ and reports them without failing.
   the snoop engine's bench.
 - A return that finds no return-buffer room adds a revolution to the
   injection bound (a limit of the protocol).
-- CI misses its time. `.ci/run` took 52.5 minutes pinned to 6 of the 8 cores
-  and 249 CPU minutes, so on 2 cores it needs over two hours, the hard limit
-  of a CI run. In that run the coverage and mutant targets stopped at once on
-  two script faults, since fixed; rerun on the same results they took 10 s and
-  86 s. The CPU goes to the Verilator builds (7,408 CPU s, the largest
-  `full_ring_small` at 1,809 and the MSHR bench's classes at 1,440) and to the
-  second simulator's runs (6,115 CPU s, the largest the three `full_ring`
-  latency and slot tests and the spec-level sweeps). Moving part of these to
-  `make regress`, or building the two largest benches faster, is still to do.
+- CI has not yet been run as a whole with its reduced set. The earlier set
+  took 249 CPU minutes and missed the two-hour limit on 2 cores. The reduced
+  set was summed from parts measured one at a time (63 CPU minutes in all,
+  `doc/test_plan.rst`, Cost of CI), and the 2-core run that would confirm it
+  is still to do.
+- `make regress` builds `full_ring_small` and the MSHR file's bench in
+  Verilator, which take about 1,800 and 1,400 CPU seconds. On a heavily loaded
+  machine both builds ran past the 1,200 s build time-out of
+  `dv/run_tests.py` and were reported as failed builds.
