@@ -244,6 +244,12 @@ here).
    * - total
      - 3,803 (63 minutes)
 
+The Verilator side was measured a second time by ``make coverage`` on an
+empty build folder, with the machine less loaded. It built ``four_agents`` in
+613 CPU s, ``four_agents_one_ring_no_exclusive`` in 416 and the core port's
+bench in 123, and its 146 runs took 544 CPU s, 1,696 in all against 1,827
+above.
+
 On two cores a Verilator build runs alone with two compiler jobs, and the runs
 share both cores, so ``.ci/run`` is expected to take about 35 minutes there.
 The earlier set, with every directory but ``full_ring`` and the full-size ones
@@ -1395,10 +1401,11 @@ Figures
 Note that Verilator gives continuous assignments no point, so the figures
 cover the procedural blocks (``always_comb``, ``always_ff`` and functions).
 
-The figures below were measured by ``dv/coverage/report_coverage.py`` over the
-146 Verilator runs of the CI set in 3 directories (see `Cost of CI`_). They
-are the same as those of ``make coverage`` over the 352 runs in 14 directories
-of the earlier set, in the clean-clone run of the Status section.
+The figures below were measured by ``make coverage`` on an empty build
+folder, which first ran the Verilator side of ``make test``: 146 runs in 3
+directories, all passing (see `Cost of CI`_). They are the same as those of
+the 352 runs in 14 directories of the earlier set, in the clean-clone run of
+the Status section.
 
 .. list-table::
    :header-rows: 1
