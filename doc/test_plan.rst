@@ -178,18 +178,18 @@ only.
      - ``make test`` (CI)
      - added by ``make regress``
    * - ``four_agents``
-     - 81 tests in Verilator, 58 of them also in the other simulator
+     - 84 tests in Verilator, 61 of them also in the other simulator
      - the other 23 in the other simulator, 9 more random seeds
    * - ``four_agents_one_ring_no_exclusive``
-     - 45 tests in Verilator, 28 of them also in the other simulator
-     - the other 17 in the other simulator
+     - 48 tests in Verilator, 29 of them also in the other simulator
+     - the other 19 in the other simulator
    * - ``four_agents_one_ring``, ``four_agents_no_exclusive``
-     - 38 and 37 tests in the other simulator
+     - 41 and 40 tests in the other simulator
      - every test in Verilator, the 8 spec-level sweeps, 9 more random seeds
    * - ``full_ring``
      - ``read_miss``, ``sharing`` and ``all_writers`` in the other simulator
-     - ``snoop_latency``, ``snoop_probe_latency``, ``hold_behind_data`` and
-       ``slot_use`` (never in Verilator)
+     - ``snoop_latency``, ``snoop_probe_latency``, ``hold_behind_data``,
+       ``hold_bound`` and ``slot_use`` (never in Verilator)
    * - ``full_ring_small``, ``one_agent``
      - every test in the other simulator
      - every test in Verilator
@@ -250,8 +250,14 @@ empty build folder, with the machine less loaded. It built ``four_agents`` in
 bench in 123, and its 146 runs took 544 CPU s, 1,696 in all against 1,827
 above.
 
+The bounded-hold tests were added to the lists after these figures were
+taken. Their runs in the other simulator in CI took 218 CPU s more (the
+longest ``full_ring_small/hold_bound``, 81), and their Verilator runs were
+not measured yet, so the set now needs about 4,050 CPU s (68 minutes).
+
 On two cores a Verilator build runs alone with two compiler jobs, and the runs
-share both cores, so ``.ci/run`` is expected to take about 35 minutes there.
+share both cores, so ``.ci/run`` is expected to take about 35 to 40 minutes
+there.
 The earlier set, with every directory but ``full_ring`` and the full-size ones
 in both simulators, took 249 CPU minutes, most of it in the Verilator builds of
 ``full_ring_small`` (1,809 CPU s) and the MSHR file's bench (1,440) and in the
@@ -776,9 +782,9 @@ Full ring (``dv/top/full_ring``)
        messages delivered per cycle. No reservation seen is a failure.
 
 ``full_ring_small`` runs the same tests with 16-set caches. In CI the load
-tests (``snoop_latency``, ``snoop_probe_latency``, ``hold_behind_data`` and
-``slot_use``) run in ``full_ring_small`` only, because each takes several
-minutes at full size. ``full_ring`` runs them in ``make regress``.
+tests (``snoop_latency``, ``snoop_probe_latency``, ``hold_behind_data``,
+``hold_bound`` and ``slot_use``) run in ``full_ring_small`` only, because each
+takes one to several minutes at full size. ``full_ring`` runs them in ``make regress``.
 
 Unit testbenches
 ----------------
