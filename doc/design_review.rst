@@ -518,8 +518,11 @@ Rows marked open are listed in the README's known issues.
        for the data messages of its own line, so its wait behind the group
        ends within 2Q x (2N - 1) cycles. The protocol chapter gives the proof
        and the own-line exception, and the decision still reads only flops.
-     - ``four_agents/hold_behind_data`` in the four small builds and
-       ``full_ring_small``, ``dv/unit/mshr_file`` ``hold`` and the random
+     - ``four_agents/hold_bound``, ``hold_bound_two`` and ``hold_own_line``
+       (the bound and the own-line rule, checked from the ring monitor) in
+       the four small builds, ``hold_bound`` also in ``full_ring_small`` and
+       (``make regress``) ``full_ring``, ``four_agents/hold_behind_data`` in the four small
+       builds and ``full_ring_small``, ``dv/unit/mshr_file`` ``hold`` and the random
        tests against a stand-in queue, the epoch checks of every
        ``dv/unit/snoop_engine`` test, the MSHR file's per-line assertion
        ``a_inject_not_behind_data`` in every run

@@ -103,18 +103,17 @@ printed:
 
 .. code-block:: text
 
-   estimate slack 3 ps at 3000 ps, met (the layout estimate, the synthesis figure)
-   estimate latest path g_ring[0].g_present.u_snoop_engine.u_pipe.s1_addr[6]$_DFF_PN0_/QN to u_mshr_file.g_entry[0].u_entry.view_q[2]$_DFF_PN0_/D, depth 75 cells, slack 2.8 ps, paths in build/synth/estimate.txt
-   ideal-clock slack -943.0 ps, total -6673 ns, timed before repair
-   cells 380291, registers 62297, area 157442.8 um2
+   estimate slack 27 ps at 3000 ps, met (the layout estimate, the synthesis figure)
+   estimate latest path g_ring[0].g_present.u_snoop_engine.u_pipe.s1_addr[9]$_DFF_PN0_/QN to u_mshr_file.g_entry[0].u_entry.view_q[4]$_DFF_PN0_/D, depth 70 cells, slack 27.3 ps, paths in build/synth/estimate.txt
+   ideal-clock slack -611.6 ps, total -4853 ns, timed before repair
+   cells 389752, registers 63361, area 159026.8 um2
 
-The run took 15 minutes 22 seconds on the shared machine at a load of about
-100 on 8 cores, with 232 s of CPU time by the synthesis tool's own count and
-a peak of 2.2 GB. A run with the same result at a lighter load took 5 minutes
-10 seconds. With the port delays still counted from the ideal edge, an
-earlier run of the same RTL met the clock with 28 ps to spare, its latest
-path running from the evict unit's ``entry_q`` into an MSHR entry's
-``view_q``. The ideal-clock figures of that run were -686 ps and -6,182 ns.
+The run took 1 minute 32 seconds of wall time and 3 minutes of CPU time on a
+machine with two other jobs. Before the bounded hold and the reservation
+from the snoop pipeline were added, the same flow gave +3 ps (380,291 cells,
+ideal-clock -943 ps) at a load of about 100 on 8 cores, in 15 minutes 22
+seconds. With the port delays still counted from the ideal edge, the RTL
+before those changes met the clock with 28 ps to spare.
 
 Deep paths
 ----------
@@ -136,38 +135,39 @@ the estimate leaves to layout.
      - from, to
    * - snoop engine of ring 0
      - MSHR file
-     - 2.8
-     - 75
-     - ``u_pipe.s1_addr[6]``, ``g_entry[0].u_entry.view_q[2]``
-   * - ring request input
-     - data array
-     - 67.1
-     - 44
-     - ``ring_req_i[45]``, ``wd_in[26]`` of a ``fakeram7_256x256`` in bank 2
-   * - ring request input
-     - core port
-     - 72.0
-     - 45
-     - ``ring_req_i[45]``, ``u_hit_pipe.s1_q[41]``
+     - 27.3
+     - 70
+     - ``u_pipe.s1_addr[9]``, ``g_entry[0].u_entry.view_q[4]``
    * - L1 request input
      - L1 request ready output
-     - 78.3
-     - 11
-     - ``core_req_i[24]``, ``core_req_ready_o``
-   * - ring stop of ring 1
+     - 53.9
+     - 10
+     - ``core_req_i[11]``, ``core_req_ready_o``
+   * - ring request input
+     - MSHR file
+     - 64.9
+     - 32
+     - ``ring_req_i[45]``, ``g_entry[2].u_entry.busy_match_q``
+   * - ring request input
+     - core port
+     - 73.2
+     - 50
+     - ``ring_req_i[45]``, ``u_hit_pipe.s1_q[36]``
+   * - snoop engine of ring 0
      - ring data output
-     - 825.7
-     - 3
-     - ``data_late_q``, ``ring_data_o[682]``
+     - 473.0
+     - 5
+     - ``u_pool.sent_early_q``, ``ring_data_o[230]``
 
-All four register-to-register paths of the report end in the view registers
-of MSHR entry 0, and all four port-to-register paths start at
-``ring_req_i[45]``. Every other pair of units, and every path that starts
-or ends in the tag array, the evict unit or the registers, has more slack
-than the fourth path of its kind: 34.8 ps between registers, 75.6 ps from an
-input to a register, 259.9 ps from an input to an output and 827.6 ps from a
-register to an output. The report gives no more than four paths of a kind,
-so it does not rank those units further.
+All four register-to-register paths of the report run from the snoop
+engine's stage-1 address into MSHR entry view registers, and the
+port-to-register paths start at ``ring_req_i[45]``. Every other pair of
+units, and every path that starts or ends in the tag array, the data array,
+the evict unit or the registers, has more slack than the fourth path of its
+kind: 31.3 ps between registers, 73.3 ps from an input to a register,
+361.1 ps from an input to an output and 474.4 ps from a register to an
+output. The report gives no more than four paths of a kind, so it does not
+rank those units further.
 
 The flow's settings
 -------------------

@@ -1304,14 +1304,16 @@ Measured figures, all from the other simulator with seed 1:
      - ``full_ring/snoop_probe_latency``
    * - snoop answer at full load with every agent answering, one stop out
        of reset a cycle late, 6 stops
-     - 5 to 10 cycles (bound 17)
+     - 5 to 12 cycles (bound 17)
      - ``four_agents/proto_slot_mark``, ``proto_slot_mark_stop0``
    * - 14 writers to one line
      - last store 282 cycles after the first request (target 400)
      - ``full_ring/all_writers``, ``full_ring_small/all_writers``
    * - local read held behind its group's data answers, full load
-     - 177 cycles behind 18 answers on 6 stops, 2,381 cycles behind 77 on
-       16, each leaving 1 cycle after the last answer (bound 2N)
+     - 82 cycles on 6 stops, with 8 answers of the group leaving after it,
+       and 974 cycles on 16 stops, with 44 of 78 answers after it (177 and
+       2,381 cycles, each 1 cycle after the last answer, with the hold per
+       line group that the epochs replaced)
      - ``four_agents/hold_behind_data``, ``full_ring/hold_behind_data``
    * - local read behind a stream of its group's data answers, full load
      - 50 cycles behind 7 answers on 6 stops, 415 behind 14 on 16 stops and

@@ -135,14 +135,15 @@ of `full_ring` have since moved to `make regress`, and CI runs them in
 | snoop answer after an L1 probe, random 75% load | reported only | 3 to 9 cycles | `full_ring/snoop_probe_latency` |
 | snoop answer at full load, one agent leaving reset late | 17 cycles, the specification's bound 6 + 2N-1 for N = 6 | 5 to 12 cycles | `four_agents/proto_slot_mark`, `proto_slot_mark_stop0` |
 | 14 agents store to one line, last store done | 400 cycles | 282 cycles, zero retries | `full_ring/all_writers`, `full_ring_small/all_writers` |
+| local request held behind data answers of its line group at full load | within the protocol chapter's bound (2N cycles after the last answer queued before its epoch flip) | 50 cycles behind 7 answers, 125 answers of the group leaving after it (`four_agents`); 415 cycles behind 14, 39 after it (`full_ring`, `make regress`); 511 behind 16 (`full_ring_small`) | `hold_bound` |
 | protocol models, every property | pass | pass, 171,160 and 324,402 states | `make model` |
 | line and branch coverage of the RTL | 90% per unit and in total | 100% of line points and 99.3% of branch points in total (617 of 617, 846 of 852), every unit at least 98.5% of branch points, 48 of 48 cover point bins hit | `make coverage` |
 | formal proofs of the ring stop's flow, the slot bound, the outbound queue, the MSHR entry's single writer and the evict unit's entries | every proof complete and passing | 5 of 5 complete and passing, every cover reached | `make formal` |
 | `.ci/run` on a clean clone, all six targets | about 30 minutes on 8 cores, well inside 2 hours on 2 | not yet run with this version's CI set. Its parts, each measured separately on the shared 8-core machine, add up to 3,803 CPU s (63 CPU minutes), and about 4,050 CPU s with the bounded-hold tests added since, so 35 to 40 minutes are expected on 2 cores (`doc/test_plan.rst`, Cost of CI). The earlier, larger set took 52.5 minutes pinned to 6 cores and 249 CPU minutes | `.ci/run` |
-| full-size synthesis at the slow corner, 333 MHz | slack >= 0 | slack +3 ps by the layout estimate (met), latest path from the snoop engine of ring 0 into an MSHR entry's view register, 75 cells deep; 380,291 cells, 62,297 registers. Timed before repair with ideal clocks, worst slack -943 ps and total -6,673 ns (`doc/physical.rst`, Synthesis) | `make synth` |
-| layout of the full-size agent (394,893 cells with the units kept, 84 macros): routed, no router DRC, no negative setup slack at WC or hold slack at BC, 333 MHz | pass | not finished after two attempts on the shared machine: attempt 1 (this version's SDC) reached global route, with setup -196 ps at WC after its repair and hold -700 ps at the ring inputs, and 1,307 tracks of routing overflow, four fifths of it beside the macros; attempt 2 (wider macro channels, ports on a clock that follows the tree) met hold after the clock tree with setup -657 ps; neither has a router DRC count yet (`doc/physical.rst`) | `make pnr` |
+| full-size synthesis at the slow corner, 333 MHz | slack >= 0 | slack +27 ps by the layout estimate (met), latest path from the snoop engine of ring 0 into an MSHR entry's view register, 70 cells deep; 389,752 cells, 63,361 registers. Timed before repair with ideal clocks, worst slack -612 ps and total -4,853 ns (`doc/physical.rst`, Synthesis) | `make synth` |
+| layout of the full-size agent (394,893 cells with the units kept, 84 macros): routed, no router DRC, no negative setup slack at WC or hold slack at BC, 333 MHz | pass | missed after two attempts: the better one (wider macro channels, ports on a clock that follows the tree) routed with 638 router DRC violations (124 shorts), 606 of them on M4 beside the outbound queues' register-file macros at the die's lower edge; hold met and setup -542 ps at WC after global route and its repair; its final report was ended before extraction, so there is no sign-off timing (`doc/physical.rst`) | `make pnr` |
 | layout of the ring stop at full size (7,214 cells), same criteria | pass | routed, 0 DRC, setup +1.9 ps at WC and +465.1 ps at BC, hold +5.4 ps at WC and +2.5 ps at BC (met), 2,435 um2 on a 71 x 71 um die, of which 14,890 hold buffers take about 1,000 um2 | `make pnr-unit UNIT=ring` |
-| equivalence of the routed full-size netlist to its RTL, unit by unit | exit 0 for every unit and the glue | not run, no routed netlist yet; the synthesized netlist with the units kept: the glue, the register block, data array, tag array, core port, eviction unit, MSHR file and both ring stops equivalent (exit 0), snoop engine 0 no answer (exit 2) after its hour on 2 threads, snoop engine 1 still running when this was written | `make equiv` |
+| equivalence of the routed full-size netlist to its RTL, unit by unit | exit 0 for every unit and the glue | not run, no routed netlist; on the synthesized netlist with the units kept the glue, the register block, data array, tag array, core port, eviction unit, MSHR file and both ring stops are equivalent (exit 0), snoop engine 0 gave no answer (exit 2) in its hour on 2 threads, and the run of snoop engine 1 was ended unfinished | `make equiv` |
 | equivalence of the routed ring stop to its RTL | exit 0 | exit 0 (equivalent), 13 s | `make equiv UNIT=ring` |
 | equivalence of the synthesized ring stop to its RTL | exit 0 | exit 0 (equivalent), 3 min 46 s | `make equiv UNIT=ring EQUIV_NETLIST=build/pnr_ring/synth/tst_ring_stop.v` |
 | full-size netlist of this version, one top-level test from X (`read_miss`) | TEST PASSED, every control output known after reset | passed on the netlist of `make synth` (379,951 cells) and on that of `make pnr` with the units kept, control outputs known on all 890 cycles after reset; the routed netlist not run yet | `make gates` |
@@ -160,9 +161,9 @@ reached):
 This version is not release 1.0. A release needs every feature built and
 tested, no known data corruption or hang, `make synth` and `make pnr` meeting
 the clock, coverage and proofs passing, and `make regress` passing. What holds
-it back is in the list below: the missed clock in layout, the
-unbounded wait of a local request behind its line group's data answers, and
-the home slots reserved on a guess.
+it back is in the list below: the full-size layout, which misses, its
+equivalence, which has not been run on a routed netlist, and `make regress`,
+which has not been run on this version.
 
 ## Known issues
 
@@ -170,28 +171,26 @@ Each line is a failing test, a missed target, a weakness or a part not yet
 built. Failing tests are also in `dv/known_issues.list`, so `make test` runs
 and reports them without failing.
 
-- Full-size synthesis meets 333 MHz by the layout estimate with only 3 ps
-  to spare (`make synth`). Its latest paths run 75 cells deep from the snoop
-  engine's stage 1 address into the MSHR entries' view registers, so any
-  added logic there can miss the clock. Timed before repair with ideal
-  clocks, the same netlist misses by up to 943 ps, from the MSHR entries'
-  heads into the data banks' row registers. Only the layout tells which of
-  the two holds.
-- The full-size layout (`make pnr`) has not been finished. Global routing
-  of attempt 1 left 1,307 tracks of overflow, four fifths of it in the
-  narrow gaps between macros, and setup missed by 196 ps at WC on paths from
-  the tag array through the snoop engine into the data macros' enables and
-  at the outputs. Hold at the ports misses by 700 ps under this version's
-  SDC, whose port delays count from the ideal clock edge, and the hold
-  repair of the 60 ps uncertainty at every register-to-register path hits
-  the flow's buffer cap. Attempt 2, with wider macro channels and the port
-  clock on the tree, met hold but not setup (-657 ps after the clock tree).
-  There is no routed netlist yet, so `make equiv` and `make gates` have not
-  run on one. See `doc/physical.rst`.
+- The full-size layout (`make pnr`) misses after two attempts. The better
+  one routed with 638 router DRC violations (124 shorts), nearly all on M4
+  in the lowest 180 um of the die, among the outbound queues' register-file
+  macros that the macro placer put against the die's lower edge. Its setup
+  at WC was -542 ps after global route and its repair, on paths from the tag
+  array through the snoop engine into the data macros' enables, with units up
+  to 400 um apart, and hold was met only with some 148,000 hold buffers,
+  because the SDC's 60 ps uncertainty applies to hold as well. Its final
+  report was ended before extraction, so there is no sign-off timing and no
+  routed netlist for `make equiv` and `make gates`. The first attempt was
+  stopped in global routing. See `doc/physical.rst`.
+- Full-size synthesis meets 333 MHz by its layout estimate with 27 ps to
+  spare (`make synth`). Its latest paths run 70 cells deep from the snoop
+  engine's stage-1 address into the MSHR entries' view registers, so any
+  added logic there can miss the clock.
 - The unit-by-unit proof of the synthesized full size (`make equiv` with
   `EQUIV_NETLIST`) gives no answer for snoop engine 0 within its hour on 2
-  threads (exit 2); the glue and every other unit checked so far are
-  equivalent.
+  threads (exit 2), and the run for snoop engine 1 was ended unfinished. The
+  glue and the other units are equivalent. The routed netlist has not been
+  checked.
 - The routed ring stop meets hold only through 14,890 hold buffers, which
   take about 1,000 of its 2,435 um2, and its setup slack at WC falls to
   1.9 ps. With the port clock on the clock tree, each ring input and output
@@ -199,12 +198,13 @@ and reports them without failing.
   the tree's spread against the 30 ps minimum input delay), far more than
   the flow's own hold repair may add, so `syn/hold_repair.tcl` repairs hold
   again without that cap.
-- A local request held behind queued data of its line group leaves within
-  2N cycles of the group's last queued data message (`hold_behind_data`:
-  177 cycles behind 18 answers in `four_agents`, 2,381 cycles behind 77 in
-  `full_ring`), but other agents' reads can keep that group's answers coming,
-  so the wait has no bound of its own. A hold per line, or behind only the
-  messages queued before the request, would bound it.
+- A local request still waits behind data answers of its own line that are
+  decided while it waits, as the local-order rule demands, and other agents'
+  reads of that line can keep such answers coming, so that part of the wait
+  has no bound of its own. Its wait behind the other lines of its group is
+  at most 2Q x (2N - 1) cycles for a queue of depth Q (19,344 cycles at full
+  size) plus the L1 probe waits of those messages (protocol chapter, section
+  Local order).
 - Snoop stage 0 still reserves the home slots on a guess, before the tags are
   read, for every passing request except those of lines with an outstanding
   MSHR (and only the data slot for a read). With every agent storing at full
