@@ -255,9 +255,33 @@ taken. Their runs in the other simulator in CI took 218 CPU s more (the
 longest ``full_ring_small/hold_bound``, 81), and their Verilator runs were
 not measured yet, so the set now needs about 4,050 CPU s (68 minutes).
 
-On two cores a Verilator build runs alone with two compiler jobs, and the runs
-share both cores, so ``.ci/run`` is expected to take about 35 to 40 minutes
-there.
+The whole of ``.ci/run`` was then run twice on clean clones of this
+version, each with an empty ``HOME`` and pinned with ``taskset`` to cores of
+its own, while the other run and a synthesis used the rest of the machine:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cores
+     - wall time
+     - CPU time
+     - of it in ``make test``
+   * - 2
+     - 1,753 s (29.2 minutes)
+     - 3,128 s (52 minutes)
+     - 1,592 s wall, 2,830 CPU s
+   * - 6
+     - 775 s (12.9 minutes)
+     - 4,002 s (67 minutes)
+     - 706 s wall, 3,695 CPU s
+
+On two cores a Verilator build runs alone with two compiler jobs, so the
+three builds come first and took about 12 minutes, and the runs then share
+both cores. The CPU time is lower there because fewer jobs compete for the
+caches. Both runs passed every test and check but nine mutant rows whose
+lines the bounded hold and the slot reservation had moved; the table now
+follows those lines, and ``make mutants`` on the results of the 6-core run
+then gave 27 killed, two proved equivalent and one waived.
 The earlier set, with every directory but ``full_ring`` and the full-size ones
 in both simulators, took 249 CPU minutes, most of it in the Verilator builds of
 ``full_ring_small`` (1,809 CPU s) and the MSHR file's bench (1,440) and in the
