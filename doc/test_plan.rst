@@ -255,9 +255,9 @@ taken. Their runs in the other simulator in CI took 218 CPU s more (the
 longest ``full_ring_small/hold_bound``, 81), and their Verilator runs were
 not measured yet, so the set now needs about 4,050 CPU s (68 minutes).
 
-The whole of ``.ci/run`` was then run twice on clean clones of this
+The whole of ``.ci/run`` was then run on clean clones of this
 version, each with an empty ``HOME`` and pinned with ``taskset`` to cores of
-its own, while the other run and a synthesis used the rest of the machine:
+its own, while another run or a synthesis used the rest of the machine:
 
 .. list-table::
    :header-rows: 1
@@ -270,6 +270,10 @@ its own, while the other run and a synthesis used the rest of the machine:
      - 1,753 s (29.2 minutes)
      - 3,128 s (52 minutes)
      - 1,592 s wall, 2,830 CPU s
+   * - 2, with the mutant table below
+     - 1,855 s (30.9 minutes)
+     - 3,299 s (55 minutes)
+     - 1,678 s wall, 2,989 CPU s
    * - 6
      - 775 s (12.9 minutes)
      - 4,002 s (67 minutes)
@@ -279,9 +283,10 @@ On two cores a Verilator build runs alone with two compiler jobs, so the
 three builds come first and took about 12 minutes, and the runs then share
 both cores. The CPU time is lower there because fewer jobs compete for the
 caches. Both runs passed every test and check but nine mutant rows whose
-lines the bounded hold and the slot reservation had moved; the table now
-follows those lines, and ``make mutants`` on the results of the 6-core run
-then gave 27 killed, two proved equivalent and one waived.
+lines the bounded hold and the slot reservation had moved. The table now
+follows those lines, and a third run on two cores, of the version with that
+table, passed every target (526 passed, 0 failed), with 27 mutants killed,
+two proved equivalent and one waived.
 The earlier set, with every directory but ``full_ring`` and the full-size ones
 in both simulators, took 249 CPU minutes, most of it in the Verilator builds of
 ``full_ring_small`` (1,809 CPU s) and the MSHR file's bench (1,440) and in the
