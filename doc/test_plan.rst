@@ -270,7 +270,7 @@ its own, while another run or a synthesis used the rest of the machine:
      - 1,753 s (29.2 minutes)
      - 3,128 s (52 minutes)
      - 1,592 s wall, 2,830 CPU s
-   * - 2, with the mutant table below
+   * - 2, with the mutant table corrected
      - 1,855 s (30.9 minutes)
      - 3,299 s (55 minutes)
      - 1,678 s wall, 2,989 CPU s
@@ -282,11 +282,11 @@ its own, while another run or a synthesis used the rest of the machine:
 On two cores a Verilator build runs alone with two compiler jobs, so the
 three builds come first and took about 12 minutes, and the runs then share
 both cores. The CPU time is lower there because fewer jobs compete for the
-caches. Both runs passed every test and check but nine mutant rows whose
-lines the bounded hold and the slot reservation had moved. The table now
-follows those lines, and a third run on two cores, of the version with that
-table, passed every target (526 passed, 0 failed), with 27 mutants killed,
-two proved equivalent and one waived.
+caches. The runs of the first and last rows passed every test and check but
+nine mutant rows whose lines the bounded hold and the slot reservation had
+moved. The table now follows those lines, and the run of the middle row, of
+the version with that table, passed every target (526 passed, 0 failed),
+with 27 mutants killed, two proved equivalent and one waived.
 The earlier set, with every directory but ``full_ring`` and the full-size ones
 in both simulators, took 249 CPU minutes, most of it in the Verilator builds of
 ``full_ring_small`` (1,809 CPU s) and the MSHR file's bench (1,440) and in the
