@@ -68,7 +68,8 @@ VERILATOR_COMPILE := verilator --binary --assert --timing -Wno-fatal -O2 --x-ass
 VERILATOR_RUN := {out}/obj/Vtb +verilator+coverage+file+{coverage} {plusargs}
 VERILATOR_ERROR_RE := ^(\[[^]]*\] )?%(Error|Fatal)
 VERILATOR_SIM := verilator "$(VERILATOR_COMPILE)" "$(VERILATOR_RUN)" "$(VERILATOR_ERROR_RE)"
-TEST_SIMS := --sim $(VERILATOR_SIM) --sim $(SIM_NAME) "$(SIM_COMPILE)" "$(SIM_RUN)" "$(SIM_ERROR_RE)"
+# The second simulator goes by the name "second" in the test lists and results
+TEST_SIMS := --sim $(VERILATOR_SIM) --sim second "$(SIM_COMPILE)" "$(SIM_RUN)" "$(SIM_ERROR_RE)"
 
 .PHONY: all lint elab test regress coverage formal model synth pnr pnr-small pnr-unit equiv gates mutants mutants-draw
 .PHONY: versions clean FORCE
@@ -316,7 +317,7 @@ gates:
 # the units named in MUTANT_UNITS. Each mutant builds its own model to run one
 # test, so they run in the second simulator, whose build takes about a second
 # where a Verilator build of a unit testbench takes minutes.
-MUTANT_SIM := $(SIM_NAME) "$(SIM_COMPILE)" "$(SIM_RUN)" "$(SIM_ERROR_RE)"
+MUTANT_SIM := second "$(SIM_COMPILE)" "$(SIM_RUN)" "$(SIM_ERROR_RE)"
 
 mutants:
 	python3 dv/mutants/run_mutants.py --jobs $(JOBS) --sim $(MUTANT_SIM) \

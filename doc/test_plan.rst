@@ -155,8 +155,9 @@ CI and the regression
 CI runs ``make test`` on a clean clone, and a CI run must finish within two
 hours on two cores, so not every test runs there in both simulators. A
 directory's ``ci_simulator.list`` names the one simulator that ``make test``
-runs a test in, one test a line with the simulator after its name, or ``*``
-for every test of the directory. A directory is built only in the simulators
+runs a test in, one test a line with the simulator after its name
+(``verilator``, or ``second`` for the second simulator), or ``*`` for every
+test of the directory. A directory is built only in the simulators
 that run at least one of its tests, and a test that the file leaves with no
 simulator fails. ``make regress`` ignores these files and runs every test of
 ``tests.list`` and ``regress.list`` in both simulators (``skip_simulators``
