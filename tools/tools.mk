@@ -2,7 +2,6 @@
 
 # Simulator. The compile step checks the sources; every run then builds from
 # and fills the shared cache of its directory.
-SIM_NAME := poppy
 SIM_COMPILE := poppy sim --lint-only -f {files} --top tb
 SIM_RUN := poppy sim -f {files} --top tb --cache {out}/cache --seed {seed} {plusargs}
 SIM_ERROR_RE := ^(ERROR|FATAL):
