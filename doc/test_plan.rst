@@ -279,15 +279,21 @@ its own, while another run or a synthesis used the rest of the machine:
      - 775 s (12.9 minutes)
      - 4,002 s (67 minutes)
      - 706 s wall, 3,695 CPU s
+   * - 8, the machine to itself, the final version
+     - 781 s (13.0 minutes)
+     - 5,010 s (84 minutes)
+     - 691 s wall, 4,609 CPU s
 
 On two cores a Verilator build runs alone with two compiler jobs, so the
 three builds come first and took about 12 minutes, and the runs then share
 both cores. The CPU time is lower there because fewer jobs compete for the
-caches. The runs of the first and last rows passed every test and check but
-nine mutant rows whose lines the bounded hold and the slot reservation had
-moved. The table now follows those lines, and the run of the middle row, of
-the version with that table, passed every target (526 passed, 0 failed),
-with 27 mutants killed, two proved equivalent and one waived.
+caches, and it grows with the number of jobs. The runs of the first and third
+rows passed every test and check but nine mutant rows whose lines the bounded
+hold and the slot reservation had moved. The table now follows those lines.
+The run of the second row, of the version with that table, passed every
+target (526 passed, 0 failed), with 27 mutants killed, two proved equivalent
+and one waived, and so did the run of the last row, after the second
+simulator was renamed in the test lists.
 The earlier set, with every directory but ``full_ring`` and the full-size ones
 in both simulators, took 249 CPU minutes, most of it in the Verilator builds of
 ``full_ring_small`` (1,809 CPU s) and the MSHR file's bench (1,440) and in the

@@ -139,7 +139,7 @@ of `full_ring` have since moved to `make regress`, and CI runs them in
 | protocol models, every property | pass | pass, 171,160 and 324,402 states | `make model` |
 | line and branch coverage of the RTL | 90% per unit and in total | 100% of line points and 99.3% of branch points in total (623 of 623, 852 of 858) over the 152 Verilator runs of CI, every unit at least 98.6% of branch points, 48 of 48 cover point bins hit | `make coverage` |
 | formal proofs of the ring stop's flow, the slot bound, the outbound queue, the MSHR entry's single writer and the evict unit's entries | every proof complete and passing | 5 of 5 complete and passing, every cover reached | `make formal` |
-| `.ci/run` on a clean clone, all six targets | about 30 minutes on 8 cores, well inside 2 hours on 2 | 30.9 minutes and 55 CPU minutes pinned to 2 cores (526 passed, 0 failed), 12.9 minutes and 67 CPU minutes pinned to 6 (`doc/test_plan.rst`, Cost of CI) | `.ci/run` |
+| `.ci/run` on a clean clone, all six targets | about 30 minutes on 8 cores, well inside 2 hours on 2 | 30.9 minutes and 55 CPU minutes pinned to 2 cores (526 passed, 0 failed), 13.0 minutes and 84 CPU minutes on all 8 (526 passed, 0 failed) (`doc/test_plan.rst`, Cost of CI) | `.ci/run` |
 | full-size synthesis at the slow corner, 333 MHz | slack >= 0 | slack +27 ps by the layout estimate (met), latest path from the snoop engine of ring 0 into an MSHR entry's view register, 70 cells deep; 389,752 cells, 63,361 registers. Timed before repair with ideal clocks, worst slack -612 ps and total -4,853 ns (`doc/physical.rst`, Synthesis) | `make synth` |
 | layout of the full-size agent (394,893 cells with the units kept, 84 macros): routed, no router DRC, no negative setup slack at WC or hold slack at BC, 333 MHz | pass | missed after two attempts: the better one (wider macro channels, ports on a clock that follows the tree) routed with 638 router DRC violations (124 shorts), 606 of them on M4 beside the outbound queues' register-file macros at the die's lower edge; hold met and setup -542 ps at WC after global route and its repair; its final report was ended before extraction, so there is no sign-off timing (`doc/physical.rst`) | `make pnr` |
 | layout of the ring stop at full size (7,214 cells), same criteria | pass | routed, 0 DRC, setup +1.9 ps at WC and +465.1 ps at BC, hold +5.4 ps at WC and +2.5 ps at BC (met), 2,435 um2 on a 71 x 71 um die, of which 14,890 hold buffers take about 1,000 um2 | `make pnr-unit UNIT=ring` |
