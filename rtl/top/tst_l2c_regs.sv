@@ -71,11 +71,13 @@ module tst_l2c_regs #(
 
   // APB phases
   logic      setup;
+  logic      decode;
   logic      write;
   logic      ready_q;
   reg_addr_t addr;
 
   assign setup = apb_psel_i && !apb_penable_i;
+  assign decode = setup || (apb_psel_i && !ready_q);
   assign write = apb_psel_i && apb_penable_i && apb_pwrite_i && ready_q;
   assign addr  = apb_paddr_i;
 
@@ -238,6 +240,9 @@ module tst_l2c_regs #(
   end
 
   // Access phase response
+  // A setup phase in reset loads nothing, so an access phase held by ready_q
+  // low decodes again in each cycle and completes with what was read out of
+  // reset.
   reg_data_t rdata_q;
   logic      slverr_q;
 
@@ -245,7 +250,7 @@ module tst_l2c_regs #(
     if (!rst_ni) begin
       rdata_q  <= '0;
       slverr_q <= 1'b0;
-    end else if (setup) begin
+    end else if (decode) begin
       rdata_q  <= apb_pwrite_i || unmapped ? '0 : read_data;
       slverr_q <= unmapped;
     end
@@ -279,6 +284,13 @@ module tst_l2c_regs #(
   a_write_data_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni) write |-> $stable(apb_pwdata_i))
   else $error("tst_l2c_regs: write data changed in the access phase");
+
+  a_response_decoded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    apb_psel_i && apb_penable_i && apb_pready_o |-> $past(
+      decode && rst_ni
+  ))
+  else $error("tst_l2c_regs: access completed without a decode out of reset");
 
   // Status and capture invariants
   a_capture_means_status :

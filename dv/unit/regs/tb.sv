@@ -39,7 +39,7 @@ module tb;
 
   // Clock and reset
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
 
   always #5 clk = ~clk;
 
@@ -81,6 +81,42 @@ module tb;
       .irq_o        (irq[d])
     );
   end
+
+  // One more block behind the agent's reset synchronizer, as at the top. Its
+  // own select keeps the accesses it holds in reset away from the other blocks.
+  logic synced_psel;
+  logic synced_rst_n;
+  logic [31:0] synced_prdata;
+  logic synced_pready;
+  logic synced_pslverr;
+  logic synced_irq;
+
+  tst_sync_reset u_sync_reset (
+    .clk_i (clk),
+    .rst_ni(rst_n),
+    .rst_no(synced_rst_n)
+  );
+
+  tst_l2c_regs #(
+    .CFG      (TstCfgDefault),
+    .REPORTERS(Reporters)
+  ) u_synced_regs (
+    .clk_i        (clk),
+    .rst_ni       (synced_rst_n),
+    .stop_id_i    (stop_id),
+    .walk_done_i  (walk_done),
+    .errors_i     (errors),
+    .events_i     (events),
+    .apb_psel_i   (psel || synced_psel),
+    .apb_penable_i(penable),
+    .apb_pwrite_i (pwrite),
+    .apb_paddr_i  (paddr),
+    .apb_pwdata_i (pwdata),
+    .apb_prdata_o (synced_prdata),
+    .apb_pready_o (synced_pready),
+    .apb_pslverr_o(synced_pslverr),
+    .irq_o        (synced_irq)
+  );
 
   // Reference model
   logic [ErrorKinds-1:0] m_status;
@@ -190,12 +226,14 @@ module tb;
     end
   endfunction
 
-  // Monitor: expected read data taken at the setup edge, checked at the access edge
+  // Monitor: expected read data taken at the setup edge and at every edge of an
+  // access phase held by pready low, checked at the edge that completes it
   logic [31:0] expect_data[Duts];
   logic expect_err[Duts];
   int errors_seen = 0;
   int reads_checked = 0;
   int irq_checked = 0;
+  int synced_checked = 0;
 
   logic first_edge;
 
@@ -213,7 +251,7 @@ module tb;
           $error("dut %0d: irq %b, model %b", d, irq[d], |(m_status & ~m_mask));
           errors_seen++;
         end
-        if (psel && penable) begin
+        if (psel && penable && pready[d] === 1'b1) begin
           if (pslverr[d] !== expect_err[d]) begin
             $error("dut %0d: pslverr %b at 0x%03h, model %b", d, pslverr[d], paddr, expect_err[d]);
             errors_seen++;
@@ -224,15 +262,15 @@ module tb;
             errors_seen++;
           end
         end
-        if (psel && !penable) begin
+        if (psel && (!penable || pready[d] !== 1'b1)) begin
           model_read(d, paddr, expect_data[d], expect_err[d]);
           if (pwrite) expect_data[d] = '0;
         end
       end
       first_edge = 1'b0;
       irq_checked++;
-      if (psel && penable && !pwrite) reads_checked++;
-      model_step(psel && penable && pwrite, paddr, pwdata);
+      if (psel && penable && !pwrite && pready[0] === 1'b1) reads_checked++;
+      model_step(psel && penable && pwrite && pready[0] === 1'b1, paddr, pwdata);
     end
   end
 
@@ -244,6 +282,25 @@ module tb;
           $error("dut %0d: pready or irq high in reset", d);
           errors_seen++;
         end
+      end
+      if (synced_pready !== 1'b0 || synced_irq !== 1'b0) begin
+        $error("synced block: pready or irq high in reset");
+        errors_seen++;
+      end
+    end
+  end
+
+  // Behind the synchronizer, pready rises at the third edge after rst_n rises
+  int released_edges;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      released_edges = 0;
+    end else begin
+      if (released_edges < 8) released_edges++;
+      if (synced_pready !== (released_edges > 3)) begin
+        $error("synced block: pready %b at edge %0d after reset", synced_pready, released_edges);
+        errors_seen++;
       end
     end
   end
@@ -497,6 +554,191 @@ module tb;
     end
   endtask
 
+  // Reset of the agent, released between two edges
+  task automatic agent_reset();
+    @(posedge clk);
+    #1;
+    rst_n = 1'b0;
+    repeat ($urandom_range(4, 2)) @(posedge clk);
+    #($urandom_range(4, 1));
+    rst_n = 1'b1;
+  endtask
+
+  // Access of the synced block whose setup phase is in cycle `delay` after the
+  // release, cycle 0 being the one in which rst_n rises
+  task automatic synced_access(input int delay, input logic write, input logic [11:0] addr,
+                               input logic [31:0] data, output logic [31:0] rdata,
+                               output logic err);
+    @(negedge clk);
+    repeat (delay) @(negedge clk);
+    synced_psel = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = data;
+    @(negedge clk);
+    penable = 1'b1;
+    @(posedge clk);
+    while (synced_pready !== 1'b1) @(posedge clk);
+    rdata = synced_prdata;
+    err   = synced_pslverr;
+    @(negedge clk);
+    synced_psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  // Register values out of reset, from the register map
+  function automatic void reset_value(input logic [11:0] addr, output logic [31:0] data,
+                                      output logic err);
+    data = '0;
+    err  = 1'b0;
+    case (addr)
+      RegId:     data = 32'h7432_4C01;
+      RegConfig: data = config_word(TstCfgDefault);
+      RegStopId: data = 32'(stop_id);
+      RegStatus: data = 32'(walk_done);
+      RegErrStatus, RegErrMask, RegErrCapture, RegErrAddrLo, RegErrAddrHi, RegCounterClear: ;
+      default: begin
+        if (addr >= RegCounter0 && addr < RegCounter0 + 12'(4 * Counters) && addr[1:0] == 2'b00)
+        begin
+          data = '0;
+        end else begin
+          err = 1'b1;
+        end
+      end
+    endcase
+  endfunction
+
+  // State that a reset must clear
+  task automatic dirty_state();
+    error_event_t cycle_errors[Reporters];
+    foreach (cycle_errors[i]) cycle_errors[i] = '0;
+    cycle_errors[1] = error_of(ERR_L1_PROTOCOL, 34'h3_0000_0ACE);
+    reg_write(RegErrMask, 32'h15);
+    pulse_errors(cycle_errors);
+    @(negedge clk);
+    #1;
+    events = '1;
+    @(negedge clk);
+    #1;
+    events = '0;
+  endtask
+
+  // Accesses whose setup phase falls while the block is still held in reset
+  task automatic test_reset_release();
+    logic [11:0] addrs[$];
+    logic [31:0] data;
+    logic [31:0] expect_data;
+    logic err;
+    logic expect_err;
+    walk_done = 1'b1;
+    addrs = '{RegId, RegConfig, RegStopId, RegStatus, RegErrStatus, RegErrMask, RegErrCapture,
+              RegErrAddrLo, RegErrAddrHi, RegCounterClear, 12'h024, 12'h041, 12'h05C};
+    for (int n = 0; n < Counters; n++) addrs.push_back(RegCounter0 + 12'(4 * n));
+
+    // Reads of every register
+    for (int delay = 0; delay < 5; delay++) begin
+      foreach (addrs[a]) begin
+        dirty_state();
+        agent_reset();
+        synced_access(delay, 1'b0, addrs[a], '0, data, err);
+        reset_value(addrs[a], expect_data, expect_err);
+        if (data !== expect_data || err !== expect_err) begin
+          $error("read at 0x%03h in cycle %0d after reset: 0x%08h pslverr %b, expected 0x%08h %b",
+                 addrs[a], delay, data, err, expect_data, expect_err);
+          errors_seen++;
+        end
+        synced_checked++;
+      end
+    end
+
+    // Writes, seen through ERR_MASK and irq
+    for (int delay = 0; delay < 5; delay++) begin
+      dirty_state();
+      agent_reset();
+      synced_access(delay, 1'b1, RegErrMask, 32'h3D, data, err);
+      if (err !== 1'b0) begin
+        $error("write in cycle %0d after reset: pslverr", delay);
+        errors_seen++;
+      end
+      synced_access(0, 1'b0, RegErrMask, '0, data, err);
+      if (data !== 32'h3D) begin
+        $error("write in cycle %0d after reset: ERR_MASK 0x%08h, expected 0x3D", delay, data);
+        errors_seen++;
+      end
+      pulse_error(2, ERR_MERGE_OVERFLOW, 34'h0_0000_0123);
+      @(negedge clk);
+      if (synced_irq !== 1'b0) begin
+        $error("write in cycle %0d after reset: masked error raised irq", delay);
+        errors_seen++;
+      end
+      pulse_error(2, ERR_PRIO_ON_TOKEN_RING, 34'h0_0000_0123);
+      @(negedge clk);
+      if (synced_irq !== 1'b1) begin
+        $error("write in cycle %0d after reset: unmasked error raised no irq", delay);
+        errors_seen++;
+      end
+      reg_write(RegErrStatus, 32'h3F);
+      synced_checked++;
+    end
+
+    // A reset that falls in the access phase holds the access until after it
+    foreach (addrs[a]) begin
+      dirty_state();
+      @(negedge clk);
+      synced_psel = 1'b1;
+      penable = 1'b0;
+      pwrite  = 1'b0;
+      paddr   = addrs[a];
+      @(negedge clk);
+      penable = 1'b1;
+      #1;
+      rst_n = 1'b0;
+      repeat ($urandom_range(4, 2)) @(posedge clk);
+      #($urandom_range(4, 1));
+      rst_n = 1'b1;
+      @(posedge clk);
+      while (synced_pready !== 1'b1) @(posedge clk);
+      data = synced_prdata;
+      err  = synced_pslverr;
+      @(negedge clk);
+      synced_psel = 1'b0;
+      penable = 1'b0;
+      reset_value(addrs[a], expect_data, expect_err);
+      if (data !== expect_data || err !== expect_err) begin
+        $error("read at 0x%03h across a reset: 0x%08h pslverr %b, expected 0x%08h %b", addrs[a],
+               data, err, expect_data, expect_err);
+        errors_seen++;
+      end
+      synced_checked++;
+    end
+    dirty_state();
+    @(negedge clk);
+    synced_psel = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = RegErrMask;
+    pwdata  = 32'h0B;
+    @(negedge clk);
+    penable = 1'b1;
+    #1;
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #2;
+    rst_n = 1'b1;
+    @(posedge clk);
+    while (synced_pready !== 1'b1) @(posedge clk);
+    @(negedge clk);
+    synced_psel = 1'b0;
+    penable = 1'b0;
+    synced_access(0, 1'b0, RegErrMask, '0, data, err);
+    if (data !== 32'h0B) begin
+      $error("write across a reset: ERR_MASK 0x%08h, expected 0x0B", data);
+      errors_seen++;
+    end
+    synced_checked++;
+  endtask
+
   // Watchdog
   initial begin
     repeat (WatchdogCycles) @(posedge clk);
@@ -511,9 +753,14 @@ module tb;
     void'($urandom(seed));
     $display("regs test %s seed %0d", test, seed);
 
+    // A falling edge, so that the synchronizer resets before the first clock
+    #1;
+    rst_n = 1'b0;
+
     stop_id   = 4'd9;
     walk_done = 1'b0;
     psel      = 1'b0;
+    synced_psel = 1'b0;
     penable   = 1'b0;
     pwrite    = 1'b0;
     paddr     = '0;
@@ -528,15 +775,17 @@ module tb;
       "error_masks": test_error_masks();
       "random": test_random(3000);
       "reset":  test_reset(8);
+      "reset_release": test_reset_release();
       default:  $fatal(1, "unknown test %s", test);
     endcase
 
     repeat (4) @(negedge clk);
-    if (reads_checked == 0 || irq_checked == 0) begin
+    if ((reads_checked == 0 && synced_checked == 0) || irq_checked == 0) begin
       $error("nothing was checked");
       errors_seen++;
     end
-    $display("%0d reads and %0d cycles checked", reads_checked, irq_checked);
+    $display("%0d reads and %0d cycles checked, %0d accesses around the synchronizer's reset",
+             reads_checked, irq_checked, synced_checked);
     if (errors_seen == 0) begin
       $display("TEST PASSED");
     end else begin
