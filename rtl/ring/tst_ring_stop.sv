@@ -394,7 +394,7 @@ module tst_ring_stop #(
 
   always_comb begin
     events_o     = '0;
-    events_o.ret = tok_ret || data_ret || tok_made_return || data_made_return;
+    events_o.ret = tok_made_return || data_made_return;
   end
 
   // ---------------------------------------------------------------------------

@@ -312,6 +312,7 @@ module tst_snoop_engine #(
     end
   end
 
+  // Returns made at this stop are counted by the ring stop
   always_comb begin
     events_o                = '0;
     events_o.snoop_response = pipe_answer;

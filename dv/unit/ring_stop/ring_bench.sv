@@ -685,7 +685,7 @@ module ring_bench #(
     if (vt.kind == GO_ERROR && vd.kind == GO_ERROR) begin
       hit(vt.error_kind == vd.error_kind ? "two errors of one kind" : "two errors of two kinds");
     end
-    expect_bit(s, "events.ret", ev[s].ret, data_ret || tok_ret || vt.made_return || vd.made_return);
+    expect_bit(s, "events.ret", ev[s].ret, vt.made_return || vd.made_return);
     if (ev[s].hit || ev[s].miss || ev[s].snoop_response || ev[s].forward || ev[s].eviction
         || ev[s].collect) begin
       fail($sformatf("stop %0d drives an event other than ret", s));
