@@ -151,38 +151,50 @@ address (PA[39:6]). Kinds are:
      - answer
    * - ``CORE_READ_SHARED``
      - nothing
-     - two data beats, grant shared; grant unique when the L2 holds all 16
-       tokens and ``EXCLUSIVE_GRANT`` is set
+     - two data beats, grant shared; grant unique when ``EXCLUSIVE_GRANT`` is
+       set, the L2 holds all 16 tokens and no other agent's request is
+       recorded
    * - ``CORE_READ_UNIQUE``
      - nothing
      - two data beats, grant unique
    * - ``CORE_UPGRADE``
-     - a shared copy
+     - a shared copy, which the L1 does not drop silently while the upgrade
+       is outstanding
      - one dataless beat with grant unique; two data beats with grant unique
        when the L1-present bit was cleared before the answer (a probe
        collected the copy)
 
-A response carries the request's ID. Each data response is two beats, beat 0
-(bytes 0 to 31 of the line) first, with ``last`` set on beat 1 only. A
-dataless grant is one beat with ``has_data`` clear and ``last`` set. Beats of
-one response are never interleaved with another response's.
+A response carries the request's ID. The L1 does not reuse an ID until the
+last beat of its response has been accepted. Each data response is two beats,
+beat 0 (bytes 0 to 31 of the line) first, with ``last`` set on beat 1 only.
+Byte k of a line is bits 8k+7 to 8k of the ring data field, and byte k of a
+beat is bits 8k+7 to 8k of the beat's data. A dataless grant is one beat with
+``has_data`` clear and ``last`` set. Beats of one response are never
+interleaved with another response's.
 
 An L2 hit with the needed permission (at least one token for a read, all 16
 for a write) answers with its first beat on ``core_rsp`` 8 cycles after the
 request was accepted, unless a snoop data read holds the line's data bank in
 the cycle the hit reads it. Snoop lookups and snoop updates of other lines
-never delay a hit. The figure assumes that ``core_rsp_ready_i`` is high, that
-every earlier request of the L1 has been decided (requests are decided in
-acceptance order) and that no fill or eviction of this agent is being written
-to the same tag bank at that time. Misses, and hits without enough tokens, are
-answered when the miss completes on the ring. Up to ``MSHRS`` lines can miss
-at once. Further requests for a line that already has a miss outstanding
-merge into its MSHR and are answered in acceptance order. An MSHR holds
-``MERGES`` requests, the one that allocated it included. When no MSHR is
-free, ``core_req_ready_o`` is low. It is also low while the offered request's
-line has an MSHR for which ``MERGES`` requests have been accepted. It then
-stays low until that MSHR is released, a few cycles after its last answer,
-and requests already accepted for other lines are served meanwhile.
+never delay a hit. The figure assumes that ``core_rsp_ready_i`` is high and
+``core_rsp`` is free, that every earlier request of the L1 has been decided
+(requests are decided in acceptance order) and that no fill or eviction of
+this agent is being written to the same tag bank at that time. A data hit
+accepted in the cycle after another data hit has its first beat 9 cycles after
+acceptance, because the earlier response holds ``core_rsp`` for its second
+beat. Misses, and hits without enough tokens, are answered when the miss
+completes on the ring. Up to ``MSHRS`` lines can miss at once. Further
+requests for a line that already has a miss outstanding merge into its MSHR
+and are answered in acceptance order. An MSHR holds ``MERGES`` requests, the
+one that allocated it included. A request that needs an MSHR while none is
+free waits in the core port's four-entry request buffer, and the requests
+accepted after it wait behind it. ``core_req_ready_o`` is low while that
+buffer is full, while the buffered requests and the hit responses not yet sent
+on ``core_rsp`` reach six, and while a writeback waits for its tag lookup. It
+is also low while the offered request's line has an MSHR for which ``MERGES``
+requests have been accepted. It then stays low until that MSHR is released, a
+few cycles after its last answer, and requests already accepted for other
+lines are served meanwhile.
 
 Responses to different lines are in no fixed order. Responses to one line are
 in acceptance order.
@@ -219,10 +231,11 @@ or on a miss, so the L1 can always drain it.
 Probes
 ------
 
-The L2 sends a probe before any token of a line the L1 may hold leaves the
-agent: ``PROBE_INVALIDATE`` when the L1 must drop its copy,
-``PROBE_DOWNGRADE`` when it may keep a shared copy but must give up a unique
-one. The L1 answers every probe in order on ``probe_rsp``: ``had_copy``, and
+The L2 sends ``PROBE_INVALIDATE`` before the last token of a line the L1 may
+hold leaves the agent, and ``PROBE_DOWNGRADE`` before any token leaves while
+the L1 may hold the line unique. A shared copy needs no probe while the agent
+keeps a token.
+The L1 answers every probe in order on ``probe_rsp``: ``had_copy``, and
 ``dirty`` with the line in two beats when its copy was modified; otherwise a
 single beat with ``last`` set. The L1 must answer without waiting on
 ``core_req``, ``core_wb`` or ``core_rsp``. It must perform the access that a
@@ -259,7 +272,11 @@ used for home-slot reservation (see the protocol chapter).
 Slots are numbered so that home-slot reservation works whatever the order in
 which stops leave reset. The stop with ID 0 sets ``mark`` on the slot it
 drives in its first cycle after reset; that slot is slot 0 of its subring, and
-``mark`` stays with the slot forever. Every stop aligns its slot counter when
+``mark`` stays with the slot forever. A stop in reset drives ``mark`` and
+``want`` clear with its other ring outputs, so the first mark can be lost.
+Stop 0 therefore marks slot 0 again every N cycles until it sees the mark
+come back.
+Every stop aligns its slot counter when
 the marked slot arrives and injects nothing before that, so each stop waits at
 most one revolution after reset. Counting on from the mark, slot ``k`` is
 stop ``k``'s home slot. If stop 0 is a memory stop, the memory stop sets the
@@ -293,8 +310,15 @@ Registers
 
 The register block is an APB slave with 32-bit registers at word addresses.
 Accesses complete in one cycle (``apb_pready_o`` high in the access phase) and
-read data is sampled in the setup phase. ``apb_pready_o`` is low during reset
-and in the first cycle after it. An access to an unmapped or misaligned
+read data is sampled in the setup phase. The register block leaves reset
+through the agent's two-stage reset synchronizer, and ``apb_pready_o`` is low
+while ``rst_ni`` is low and until the third rising edge of ``clk_i`` after
+``rst_ni`` rises. An access set up in that time, or in its access phase when
+``rst_ni`` falls, waits with ``apb_pready_o`` low and then completes normally,
+with its read data sampled in the cycle before ``apb_pready_o`` rises. For
+example, a read of ``ID`` set up in the cycle in which ``rst_ni`` rises
+completes at the fourth rising edge with 0x74324C01.
+An access to an unmapped or misaligned
 address reads 0, writes nothing and sets ``apb_pslverr_o``. Writes to
 read-only registers are ignored without an error, and ``COUNTER_CLEAR`` reads
 0. ``PENABLE`` may be shared with other slaves. The C header
@@ -332,7 +356,8 @@ read-only registers are ignored without an error, and ``COUNTER_CLEAR`` reads
    * - 0x014
      - ``ERR_MASK``
      - RW
-     - 1 masks the error kind from ``irq_o``; reset 0
+     - 1 masks the error kind from ``irq_o``; bits 31:6 read 0 and ignore
+       writes; reset 0
    * - 0x018
      - ``ERR_CAPTURE``
      - RO
@@ -353,8 +378,20 @@ read-only registers are ignored without an error, and ``COUNTER_CLEAR`` reads
    * - 0x040 + 4n
      - counters
      - RO
-     - n = 0 hits, 1 misses, 2 snoop responses, 3 forwards, 4 evictions,
-       5 collects, 6 returns; 32 bits, wrapping
+     - 32 bits, wrapping, reset 0; counter n counts:
+
+       * 0 hits, requests answered by the hit pipeline
+       * 1 misses, MSHR allocations for L1 requests
+       * 2 snoop responses, answers queued for other agents' requests
+       * 3 forwards, hand-ons and forwards sent by the MSHRs
+       * 4 evictions, victims taken by the eviction unit
+       * 5 collects, COLLECTs started, those dropped before injection
+         included
+       * 6 returns, returns taken into the return buffer or made at this
+         stop
+
+       Two returns made at one stop in the same cycle, one on each subring,
+       count once.
 
 Error kinds:
 
