@@ -422,7 +422,9 @@ a read is answered with data or not at all. A snoop answer then leaves within
 ``ring_slot_bound`` shows the bound as 2N - 1 cycles from the arrival to the
 placement, and it fails when the stage-0 reservation is left out. Reserving
 only from the stage-1 decision lets a home slot that passes in the arrival
-cycle go by, and the answer can then take 2N + 1 = 33 cycles.
+cycle go by, and the answer can then take 2N + 1 = 33 cycles. The bounds hold
+for an answer that finds no earlier message of this stop waiting for the same
+subring. An answer queued behind others leaves after them, oldest first.
 
 A guess in stage 0 for a request that draws no answer keeps the home slot
 empty until it passes again. The cost was measured by
