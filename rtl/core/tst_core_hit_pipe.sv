@@ -43,6 +43,7 @@ module tst_core_hit_pipe #(
   input  tst_pkg::tag_fill_t                  fill_i,
 
   input  logic                 aux_upd_valid_i,
+  input  logic                 aux_upd_wb_i,
   input  tst_pkg::tag_update_t aux_upd_i,
   input  logic                 aux_upd_stale_i,
   output logic                 aux_upd_ready_o,
@@ -52,6 +53,9 @@ module tst_core_hit_pipe #(
   input tst_pkg::mshr_view_t    [        CFG.MSHRS-1:0]                           mshr_view_i,
   input tst_pkg::victim_view_t  [      CFG.VICTIMS-1:0]                           victim_view_i,
   input tst_pkg::busy_line_t    [       WB_ENTRIES-1:0]                           wb_lines_i,
+  input tst_pkg::busy_line_t    [       WB_ENTRIES-1:0]                           wb_settle_i,
+  input logic                   [       WB_ENTRIES-1:0]                           wb_dirty_i,
+  input logic                                                                     wb_hold_i,
   input tst_pkg::busy_line_t    [    PROBE_ENTRIES-1:0]                           probe_lines_i,
 
   output logic                 alloc_valid_o,
@@ -73,7 +77,8 @@ module tst_core_hit_pipe #(
   output logic                                            hit_valid_o,
   output core_rsp_t                                       hit_rsp_o,
   output tst_pkg::line_addr_t                             hit_addr_o,
-  output tst_pkg::busy_line_t                             stage3_line_o
+  output tst_pkg::busy_line_t                             stage3_line_o,
+  output tst_pkg::busy_line_t                             settle_o
 );
 
   import tst_pkg::*;
@@ -140,6 +145,7 @@ module tst_core_hit_pipe #(
     set_t       set;
     way_idx_t   way;
     logic       update;
+    logic       update_wb;
     line_addr_t update_addr;
   } history_t;
 
@@ -242,7 +248,8 @@ module tst_core_hit_pipe #(
   logic [REQ_ENTRIES-1:0] behind_q;
 
   assign count = tail_q - head_q;
-  assign core_req_ready_o = ready_en_q && active_i && !wb_lookup_valid_i && !merge_hold &&
+  assign core_req_ready_o = ready_en_q && active_i && !wb_lookup_valid_i && !wb_hold_i &&
+      !merge_hold &&
       (32'(count) < REQ_ENTRIES) && (32'(count) + 32'(hit_inflight_i) < HIT_CREDITS);
   assign accept = core_req_valid_i && core_req_ready_o;
 
@@ -536,12 +543,23 @@ module tst_core_hit_pipe #(
       busy_i, s3_q.victim.addr
   ));
 
+  // A writeback's tag write only clears the L1 bits and sets dirty. A hit
+  // writes the L1 bits after it and never reads dirty, so a hit that read
+  // the tags before that write needs no replay. An upgrade does: whether it
+  // carries data depends on the L1-present bit.
+  logic wb_write_harmless;
+
+  assign wb_write_harmless = (s3_q.action == ACT_HIT) && (s3_q.req.kind != CORE_UPGRADE);
+
   always_comb begin
     hazard_history = 1'b0;
     for (int h = 0; h < HistDepth; h++) begin
       if (history_q[h].commit && history_q[h].addr == s3_addr) hazard_history = 1'b1;
       if (history_q[h].victim && history_q[h].victim_addr == s3_addr) hazard_history = 1'b1;
-      if (history_q[h].update && history_q[h].update_addr == s3_addr) hazard_history = 1'b1;
+      if (history_q[h].update && history_q[h].update_addr == s3_addr &&
+          !(history_q[h].update_wb && wb_write_harmless)) begin
+        hazard_history = 1'b1;
+      end
       if (s3_way_check) begin
         if (history_q[h].commit && history_q[h].addr == s3_q.victim.addr) hazard_history = 1'b1;
         if (history_q[h].victim && history_q[h].victim_addr == s3_q.victim.addr) begin
@@ -559,9 +577,31 @@ module tst_core_hit_pipe #(
     end
   end
 
-  assign hazard_local = line_in_wb(
-      wb_lines_i, s3_addr
-  ) || line_in_probe(
+  // A writeback of the line blocks a commit until it is decided and its beats
+  // are in the array. A hit, or a miss of a line in the array, then takes its
+  // last step over: the hit sets dirty with its L1 bits, and the MSHR starts
+  // with the writeback's dirty bit and no L1 copy.
+  logic wb_block;
+  logic wb_take;
+  logic wb_dirty;
+  logic wb_absorbs;
+
+  assign wb_absorbs = (s3_q.action == ACT_HIT) || ((s3_q.action == ACT_MISS) && s3_q.data_in_array);
+
+  always_comb begin
+    wb_block = 1'b0;
+    wb_take  = 1'b0;
+    wb_dirty = 1'b0;
+    for (int i = 0; i < WB_ENTRIES; i++) begin
+      if (wb_lines_i[i].valid && wb_lines_i[i].addr == s3_addr) begin
+        wb_block |= !(wb_settle_i[i].valid && wb_absorbs);
+        wb_take |= wb_settle_i[i].valid;
+        wb_dirty |= wb_settle_i[i].valid && wb_dirty_i[i];
+      end
+    end
+  end
+
+  assign hazard_local = wb_block || line_in_probe(
       probe_lines_i, s3_addr
   ) || line_held(
       held_lines, s3_addr
@@ -639,6 +679,11 @@ module tst_core_hit_pipe #(
     alloc_o.core_id = s3_q.req.id;
     alloc_o.core_kind = s3_q.req.kind;
     alloc_o.state = s3_q.state;
+    if (wb_take) begin
+      alloc_o.state.l1_present = 1'b0;
+      alloc_o.state.l1_unique = 1'b0;
+      alloc_o.state.dirty = s3_q.state.dirty || wb_dirty;
+    end
     alloc_o.data_in_array = s3_q.data_in_array;
     alloc_o.victim = victim_slot;
   end
@@ -665,7 +710,10 @@ module tst_core_hit_pipe #(
     hit_upd.state = s3_q.state;
     hit_upd.state.l1_present = 1'b1;
     hit_upd.state.l1_unique = (s3_q.grant == GRANT_UNIQUE);
+    hit_upd.mask.dirty = wb_take && wb_dirty;
+    hit_upd.state.dirty = 1'b1;
     restore_upd = hit_upd;
+    restore_upd.mask.dirty = 1'b0;
     restore_upd.state = s3_q.state;
   end
 
@@ -717,6 +765,9 @@ module tst_core_hit_pipe #(
   assign stage3_line_o.valid = s3_q.valid;
   assign stage3_line_o.addr  = s3_addr;
 
+  assign settle_o.valid = commit && wb_take && (s3_q.action != ACT_MERGE);
+  assign settle_o.addr  = s3_addr;
+
   // Commit history
   always_comb begin
     history_d = '0;
@@ -728,6 +779,7 @@ module tst_core_hit_pipe #(
     history_d.set = set_of(s3_addr);
     history_d.way = s3_q.way;
     history_d.update = port_taken;
+    history_d.update_wb = aux_upd_valid_i && aux_upd_ready_o && aux_upd_wb_i;
     history_d.update_addr = tag_upd_o.addr;
   end
 
@@ -822,6 +874,9 @@ module tst_core_hit_pipe #(
       victim_o
   )))
   else $error("victim hand-over withdrawn or changed before it was taken");
+  a_commit_over_writeback :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit |-> !wb_block)
+  else $error("commit on line %h while its writeback is undecided", s3_addr);
   a_hit_write_shown :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (data_rd_valid_o && data_rd_gnt_i) |-> hit_shown)

@@ -48,10 +48,12 @@ module tst_core_port #(
   input  tst_pkg::tag_fill_t                  tag_fill_i,
 
   // hazards
-  input tst_pkg::busy_line_t    [tst_pkg::MaxRings-1:0][tst_pkg::SnoopStages-1:0] busy_i,
-  input tst_pkg::queued_lines_t [tst_pkg::MaxRings-1:0]                           probing_i,
-  input tst_pkg::mshr_view_t    [        CFG.MSHRS-1:0]                           mshr_view_i,
-  input tst_pkg::victim_view_t  [      CFG.VICTIMS-1:0]                           victim_view_i,
+  input  tst_pkg::busy_line_t    [tst_pkg::MaxRings-1:0][tst_pkg::SnoopStages-1:0] busy_i,
+  input  tst_pkg::queued_lines_t [tst_pkg::MaxRings-1:0]                           probing_i,
+  input  tst_pkg::mshr_view_t    [        CFG.MSHRS-1:0]                           mshr_view_i,
+  input  logic                   [        CFG.MSHRS-1:0]                           mshr_unique_i,
+  output logic                   [        CFG.MSHRS-1:0]                           mshr_lost_o,
+  input  tst_pkg::victim_view_t  [      CFG.VICTIMS-1:0]                           victim_view_i,
 
   // MSHR file
   output logic                 alloc_valid_o,
@@ -109,6 +111,11 @@ module tst_core_port #(
   logic aux_upd_stale;
 
   busy_line_t [WbEntries-1:0] wb_lines;
+  busy_line_t [WbEntries-1:0] wb_settle;
+  logic [WbEntries-1:0] wb_dirty;
+  logic wb_hold;
+  busy_line_t settle;
+  busy_line_t probe_finished;
   busy_line_t [ProbeEntries-1:0] probe_lines;
   busy_line_t [ProbeEntries+Probers-1:0] probe_held;
   busy_line_t [ProbeEntries-1:0] probe_issued;
@@ -144,6 +151,7 @@ module tst_core_port #(
   tag_update_t probe_upd;
   logic probe_upd_ready;
   logic probe_upd_stale;
+  logic take_wb_upd;
 
   error_event_t wb_error;
   error_event_t probe_error;
@@ -181,6 +189,7 @@ module tst_core_port #(
     .tag_upd_ready_i  (tag_upd_ready_i),
     .fill_i           (tag_fill_i),
     .aux_upd_valid_i  (aux_upd_valid),
+    .aux_upd_wb_i     (take_wb_upd),
     .aux_upd_i        (aux_upd),
     .aux_upd_stale_i  (aux_upd_stale),
     .aux_upd_ready_o  (aux_upd_ready),
@@ -189,6 +198,9 @@ module tst_core_port #(
     .mshr_view_i      (mshr_view_i),
     .victim_view_i    (victim_view_i),
     .wb_lines_i       (wb_lines),
+    .wb_settle_i      (wb_settle),
+    .wb_dirty_i       (wb_dirty),
+    .wb_hold_i        (wb_hold),
     .probe_lines_i    (probe_held),
     .alloc_valid_o    (alloc_valid_o),
     .alloc_o          (alloc_o),
@@ -207,7 +219,8 @@ module tst_core_port #(
     .hit_valid_o      (hit_valid),
     .hit_rsp_o        (hit_rsp),
     .hit_addr_o       (hit_addr),
-    .stage3_line_o    (stage3_line)
+    .stage3_line_o    (stage3_line),
+    .settle_o         (settle)
   );
 
   tst_core_rsp #(
@@ -260,6 +273,10 @@ module tst_core_port #(
     .busy_i             (busy_i),
     .victim_view_i      (victim_view_i),
     .mshr_view_i        (mshr_view_i),
+    .mshr_unique_i      (mshr_unique_i),
+    .probe_finished_i   (probe_finished),
+    .mshr_lost_o        (mshr_lost_o),
+    .req_hold_o         (wb_hold),
     .lookup_valid_o     (wb_lookup_valid),
     .lookup_addr_o      (wb_lookup_addr),
     .lookup_ready_i     (wb_lookup_ready),
@@ -274,6 +291,10 @@ module tst_core_port #(
     .upd_ready_i        (wb_upd_ready),
     .fill_i             (tag_fill_i),
     .lines_o            (wb_lines),
+    .settle_lines_o     (wb_settle),
+    .settle_dirty_o     (wb_dirty),
+    .stage3_line_i      (stage3_line),
+    .settle_i           (settle),
     .check_addr_i       (check_addr),
     .conflict_o         (wb_conflict),
     .merge_addr_i       (merge_addr),
@@ -317,6 +338,7 @@ module tst_core_port #(
     .lines_o          (probe_lines),
     .issued_o         (probe_issued),
     .asked_o          (probe_asked),
+    .finished_o       (probe_finished),
     .error_o          (probe_error)
   );
 
@@ -365,7 +387,6 @@ module tst_core_port #(
   // Tag writes behind the hit pipeline's own: probes, then writebacks. A
   // writeback write that was shown keeps the port until it is taken.
   logic wb_upd_locked_q;
-  logic take_wb_upd;
 
   assign take_wb_upd = wb_upd_locked_q || !probe_upd_valid;
   assign aux_upd_valid = take_wb_upd ? wb_upd_valid : probe_upd_valid;

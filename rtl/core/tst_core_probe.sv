@@ -52,6 +52,7 @@ module tst_core_probe #(
   output tst_pkg::busy_line_t [PROBE_ENTRIES-1:0] lines_o,
   output tst_pkg::busy_line_t [PROBE_ENTRIES-1:0] issued_o,
   output tst_pkg::busy_line_t [PROBE_ENTRIES-1:0] asked_o,
+  output tst_pkg::busy_line_t                     finished_o,
 
   output tst_pkg::error_event_t error_o
 );
@@ -219,6 +220,7 @@ module tst_core_probe #(
   logic [Probers-1:0] offer_moved;
   logic [PROBE_ENTRIES-1:0] refilled;
   logic upd_shown_q;
+  busy_line_t finished_q;
 
   function automatic logic snoop_prober(prober_idx_t prober);
     return (prober == prober_idx_t'(PROBER_SNOOP0)) || (prober == prober_idx_t'(PROBER_SNOOP1));
@@ -254,8 +256,9 @@ module tst_core_probe #(
   end
 
   // A writeback of the line that is in the array but not yet in the tags makes
-  // the answer dirty, and an invalidation claims it. Both happen when the answer
-  // is in, because a snoop engine is told then.
+  // the answer dirty, and an invalidation or an MSHR's probe claims it. Both
+  // happen when the answer is in, because a snoop engine is told then. The
+  // MSHR takes the data into its own tag write, and the L1 keeps no copy.
   assign merge_addr_o = answer.addr;
   assign answer_final = rsp_take && (second_beat_q ||
       (answer_pending && (!probe_rsp_i.dirty || probe_rsp_i.last)));
@@ -263,7 +266,8 @@ module tst_core_probe #(
       merge_match_i;
   assign answer_dirty = second_beat_q || probe_rsp_i.dirty || merge_match_i;
   assign early_done = snoop_prober(answer.prober);
-  assign claim_o = answer_final && merge_match_i && (answer.kind == PROBE_INVALIDATE);
+  assign claim_o = answer_final && merge_match_i &&
+      ((answer.kind == PROBE_INVALIDATE) || (answer.prober == prober_idx_t'(PROBER_MSHR)));
 
   // Completion in answer order: L1 bits, then the done pulse
   assign merged = head.merged;
@@ -308,6 +312,7 @@ module tst_core_probe #(
       error_o <= '0;
       offer_stale_q <= '0;
       upd_shown_q <= 1'b0;
+      finished_q <= '0;
     end else begin
       error_o <= '0;
       done_q  <= '0;
@@ -432,17 +437,22 @@ module tst_core_probe #(
         done_q[head.prober] <= '{
             valid: 1'b1,
             tag: head.tag,
-            had_copy: head.had_copy || merged,
+            had_copy: head.had_copy || (merged && (head.prober != prober_idx_t'(PROBER_MSHR))),
             dirty: head.dirty || merged
         };
       end
+      finished_q.valid <= finish && (head.prober == prober_idx_t'(PROBER_MSHR));
+      finished_q.addr  <= head.addr;
     end
   end
 
   assign probe_done_o = done_q;
 
-  // Lines held by the entries, those already sent to the L1, and those still
-  // waiting for the L1's answer
+  // Lines held by the entries, those already sent to the L1, those still
+  // waiting for the L1's answer, and the line of an MSHR probe whose done
+  // pulse is on its way
+  assign finished_o = finished_q;
+
   always_comb begin
     for (int i = 0; i < PROBE_ENTRIES; i++) begin
       lines_o[i].valid  = valid_q[i];

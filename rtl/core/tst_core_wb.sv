@@ -1,8 +1,11 @@
-// L1 writebacks: a two-line buffer, a tag lookup that finds the line's way and
-// its L1-present bit, two beat writes into the data array, and then the tag
-// write that clears the L1 bits and sets dirty. The channel never waits on a
-// request or a miss. A writeback whose L1-present bit is clear, or that was
-// accepted after the L1 answered a probe of its line, is dropped.
+// L1 writebacks: a two-line buffer, a tag lookup that starts with the first
+// beat, two beat writes into the data array, and then the tag write that
+// clears the L1 bits and sets dirty. We write a writeback only while the L1
+// holds its line unique by our account, in the tags or in the MSHR that holds
+// the line. Any other writeback crossed a probe answer and is dropped, and the
+// L1 bits of its line are cleared, because the L1 answered from its writeback
+// buffer and holds no copy. A request of the line in stage 3 may take over
+// the last step of a writeback, so a hit right after one is not held up.
 module tst_core_wb #(
   parameter tst_pkg::tst_cfg_t CFG           = tst_pkg::TstCfgDefault,
   parameter type               core_wb_t     = tst_pkg::core_wb_t,
@@ -27,6 +30,10 @@ module tst_core_wb #(
   input tst_pkg::busy_line_t [tst_pkg::MaxRings-1:0][tst_pkg::SnoopStages-1:0] busy_i,
   input tst_pkg::victim_view_t [CFG.VICTIMS-1:0] victim_view_i,
   input tst_pkg::mshr_view_t [CFG.MSHRS-1:0] mshr_view_i,
+  input logic [CFG.MSHRS-1:0] mshr_unique_i,
+  input tst_pkg::busy_line_t probe_finished_i,
+  output logic [CFG.MSHRS-1:0] mshr_lost_o,
+  output logic req_hold_o,
 
   output logic                               lookup_valid_o,
   output tst_pkg::line_addr_t                lookup_addr_o,
@@ -45,6 +52,10 @@ module tst_core_wb #(
   input  tst_pkg::tag_fill_t   fill_i,
 
   output tst_pkg::busy_line_t [   WB_ENTRIES-1:0] lines_o,
+  output tst_pkg::busy_line_t [   WB_ENTRIES-1:0] settle_lines_o,
+  output logic                [   WB_ENTRIES-1:0] settle_dirty_o,
+  input  tst_pkg::busy_line_t                     stage3_line_i,
+  input  tst_pkg::busy_line_t                     settle_i,
   input  tst_pkg::line_addr_t [PROBE_ENTRIES-1:0] check_addr_i,
   output logic                [PROBE_ENTRIES-1:0] conflict_o,
   input  tst_pkg::line_addr_t                     merge_addr_i,
@@ -63,13 +74,19 @@ module tst_core_wb #(
   typedef logic [PtrBits:0] wb_ptr_t;
   typedef logic [PtrBits-1:0] wb_idx_t;
 
+  // An entry is decided by its first beat (crossed, by_mshr) or by its lookup
+  // (keep). Done means its last step is over: the tag write, the clear of the
+  // L1 bits, or a take-over by a probe or a request.
   typedef struct packed {
     logic                    valid;
     line_addr_t              addr;
     logic                    complete;
     logic                    crossed;
+    logic                    by_mshr;
+    way_idx_t                mshr_way;
     logic                    looked;
     logic                    keep;
+    logic                    owned;
     way_idx_t                way;
     logic                    stale;
     logic [BeatsPerLine-1:0] written;
@@ -83,11 +100,14 @@ module tst_core_wb #(
   wb_ptr_t tail_q;
   logic expect_last_q;
   logic lookup_busy_q;
+  logic lookup_void_q;
   wb_idx_t lookup_idx_q;
+  logic last_beat_q;
 
   wb_ptr_t count;
   wb_idx_t fill_idx;
   logic accept;
+  logic discard;
   logic first_blocked;
   logic crossing;
 
@@ -127,15 +147,39 @@ module tst_core_wb #(
   assign core_wb_ready_o = ready_en_q && active_i &&
       (expect_last_q || (32'(count) < WB_ENTRIES && !first_blocked));
   assign accept = core_wb_valid_i && core_wb_ready_o;
+  assign discard = accept && expect_last_q &&
+      !(core_wb_i.last && core_wb_i.addr == entry_q[fill_idx].addr);
+
+  // A request accepted right after a last beat would reach stage 3 before
+  // the beats are in the array, so the cycle after that beat takes none
+  assign req_hold_o = last_beat_q;
+
+  // The first beat decides against the probes and MSHRs of its line. A probe
+  // answered and not yet finished, or an MSHR probe whose done pulse has not
+  // reached its entry, has not cleared the L1-unique bit yet.
+  logic offer_mshr;
+  logic offer_unique;
+  way_idx_t offer_way;
 
   always_comb begin
-    crossing = 1'b0;
+    crossing = probe_finished_i.valid && (probe_finished_i.addr == core_wb_i.addr);
     for (int i = 0; i < PROBE_ENTRIES; i++) begin
       crossing |= probe_issued_i[i].valid && (probe_issued_i[i].addr == core_wb_i.addr);
     end
+    offer_mshr   = 1'b0;
+    offer_unique = 1'b0;
+    offer_way    = '0;
+    for (int m = 0; m < CFG.MSHRS; m++) begin
+      if (mshr_view_i[m].valid && mshr_view_i[m].kind != REQ_COLLECT &&
+          mshr_view_i[m].addr == core_wb_i.addr) begin
+        offer_mshr   = 1'b1;
+        offer_unique = mshr_unique_i[m];
+        offer_way    = mshr_view_i[m].way;
+      end
+    end
   end
 
-  // Lookup of the oldest complete entry
+  // Lookup of the oldest entry not yet looked up, from its first beat on
   logic lookup_found;
   wb_idx_t lookup_idx;
 
@@ -145,8 +189,7 @@ module tst_core_wb #(
     for (int i = WB_ENTRIES - 1; i >= 0; i--) begin
       wb_idx_t idx;
       idx = wb_idx_t'(head_q + wb_ptr_t'(i));
-      if (32'(i) < 32'(count) && entry_q[idx].complete && !entry_q[idx].crossed &&
-          !entry_q[idx].looked) begin
+      if (32'(i) < 32'(count) && !entry_q[idx].looked) begin
         lookup_found = 1'b1;
         lookup_idx   = idx;
       end
@@ -156,40 +199,27 @@ module tst_core_wb #(
   assign lookup_valid_o = lookup_found && !lookup_busy_q;
   assign lookup_addr_o  = entry_q[lookup_idx].addr;
 
+  // The tags tell the L1 bits unless an MSHR held the line at the first beat.
+  // A COLLECT never answers the L1, and its way may already hold another line,
+  // so it keeps no writeback.
   logic [Ways-1:0] way_owned;
-  logic result_keep;
+  logic result_owned;
+  logic result_unique;
   way_idx_t result_way;
 
-  // An MSHR can answer the L1 before its tag write lands, so while an MSHR
-  // holds the line the L1 bit may not be set yet. The writeback is kept then
-  // and goes to the MSHR's way. A COLLECT never answers the L1, and its way
-  // may already hold another line, so it keeps no writeback.
-  logic result_mshr;
-  way_idx_t result_mshr_way;
-
   always_comb begin
-    result_mshr = 1'b0;
-    result_mshr_way = '0;
-    for (int m = 0; m < CFG.MSHRS; m++) begin
-      if (mshr_view_i[m].valid && mshr_view_i[m].kind != REQ_COLLECT &&
-          mshr_view_i[m].addr == entry_q[lookup_idx_q].addr) begin
-        result_mshr = 1'b1;
-        result_mshr_way = mshr_view_i[m].way;
-      end
-    end
-  end
-
-  always_comb begin
-    result_keep = result_mshr;
-    result_way  = result_mshr_way;
+    result_owned  = 1'b0;
+    result_unique = 1'b0;
+    result_way    = '0;
     for (int w = 0; w < Ways; w++) begin
       way_owned[w] = tag_rd_ways_i[w].addr == entry_q[lookup_idx_q].addr &&
           tag_rd_ways_i[w].state.l1_present;
     end
     for (int w = Ways - 1; w >= 0; w--) begin
       if (way_owned[w]) begin
-        result_keep = 1'b1;
-        result_way  = way_idx_t'(w);
+        result_owned  = 1'b1;
+        result_unique = tag_rd_ways_i[w].state.l1_unique;
+        result_way    = way_idx_t'(w);
       end
     end
   end
@@ -242,7 +272,8 @@ module tst_core_wb #(
       wb_idx_t idx;
       idx = wb_idx_t'(head_q + wb_ptr_t'(i));
       if (!beat_lock_q && 32'(i) < 32'(count) && entry_q[idx].looked && entry_q[idx].keep &&
-          !entry_q[idx].stale && !(&entry_q[idx].written) &&
+          !entry_q[idx].stale && !entry_q[idx].done && !(&entry_q[idx].written) &&
+          (!entry_q[idx].written[0] || entry_q[idx].complete) &&
           ((|entry_q[idx].written) || !mshr_hold[idx] || line_probed[idx])) begin
         beat_found = 1'b1;
         beat_idx   = idx;
@@ -257,24 +288,32 @@ module tst_core_wb #(
   assign beat_o.beat  = beat_second;
   assign beat_o.data  = data_q[beat_idx][beat_second];
 
-  // Completion. The L1 bits are cleared only once both beats are in the
-  // array, and not while a snoop, a probe or the evict unit has the line,
-  // because their probe must report this data as dirty. An invalidate probe
-  // that does so takes the writeback over, and no tag write follows: the
-  // way may already hold a new line by then.
+  // Last step, oldest entry first. A kept entry clears the L1 bits and sets
+  // dirty once both beats are in the array. A dropped one clears the L1 bits
+  // in the MSHR that holds its line, or else in the tags if they show them
+  // set. Neither happens while a snoop, a probe or the evict unit has the
+  // line, because their probe must report this data as dirty and the clear
+  // must follow their own write. A kept entry also waits for the MSHR of its
+  // line to leave, and every entry waits while a request of the line is in
+  // stage 3, which takes the step over when it commits. An invalidate probe
+  // that answers with the written data takes a kept entry over too.
   logic done_found;
   wb_idx_t done_idx;
   logic done_blocked;
+  logic done_mshr;
+  logic [CFG.MSHRS-1:0] done_mshr_match;
+  logic done_write;
   logic upd_shown_q;
+  wb_idx_t upd_idx_q;
 
   always_comb begin
-    done_found = 1'b0;
-    done_idx   = '0;
+    done_found = upd_shown_q;
+    done_idx   = upd_idx_q;
     for (int i = WB_ENTRIES - 1; i >= 0; i--) begin
       wb_idx_t idx;
       idx = wb_idx_t'(head_q + wb_ptr_t'(i));
-      if (32'(i) < 32'(count) && entry_q[idx].keep && (&entry_q[idx].written) &&
-          !entry_q[idx].done) begin
+      if (!upd_shown_q && 32'(i) < 32'(count) && entry_q[idx].looked && !entry_q[idx].done &&
+          (!entry_q[idx].keep || (&entry_q[idx].written))) begin
         done_found = 1'b1;
         done_idx   = idx;
       end
@@ -299,12 +338,23 @@ module tst_core_wb #(
     for (int v = 0; v < CFG.VICTIMS; v++) begin
       done_blocked |= victim_view_i[v].valid && victim_view_i[v].addr == addr;
     end
-    done_blocked |= mshr_hold[done_idx];
+    done_blocked |= entry_q[done_idx].keep && mshr_hold[done_idx];
+    done_blocked |= stage3_line_i.valid && stage3_line_i.addr == addr;
+    for (int m = 0; m < CFG.MSHRS; m++) begin
+      done_mshr_match[m] = mshr_view_i[m].valid && mshr_view_i[m].kind != REQ_COLLECT &&
+          mshr_view_i[m].addr == addr;
+    end
   end
 
+  assign done_mshr = !entry_q[done_idx].keep && (|done_mshr_match);
+  assign done_write = entry_q[done_idx].keep ||
+      (!done_mshr && entry_q[done_idx].owned && !entry_q[done_idx].stale);
+
   // Once shown, the write stays until the tag array takes it
-  assign upd_valid_o = upd_shown_q || (done_found && !done_blocked);
+  assign upd_valid_o = upd_shown_q || (done_found && !done_blocked && done_write);
   assign upd_stale_o = entry_q[done_idx].stale;
+  assign mshr_lost_o = (done_found && !upd_shown_q && !done_blocked && done_mshr) ?
+      done_mshr_match : '0;
 
   // A kept entry whose way is filled with another line is finished without
   // its tag write, unless that write is already shown
@@ -312,8 +362,8 @@ module tst_core_wb #(
 
   always_comb begin
     for (int i = 0; i < WB_ENTRIES; i++) begin
-      refilled[i] = fill_i.valid && entry_q[i].valid && entry_q[i].looked && entry_q[i].keep &&
-          fill_i.way == entry_q[i].way &&
+      refilled[i] = fill_i.valid && entry_q[i].valid && entry_q[i].looked &&
+          (entry_q[i].keep || entry_q[i].owned) && fill_i.way == entry_q[i].way &&
           fill_i.addr[SetBits-1:0] == entry_q[i].addr[SetBits-1:0] &&
           fill_i.addr != entry_q[i].addr;
     end
@@ -325,16 +375,27 @@ module tst_core_wb #(
     upd_o.way = entry_q[done_idx].way;
     upd_o.mask.l1_present = 1'b1;
     upd_o.mask.l1_unique = 1'b1;
-    upd_o.mask.dirty = 1'b1;
+    upd_o.mask.dirty = entry_q[done_idx].keep;
     upd_o.state.dirty = 1'b1;
+  end
+
+  // Entries whose last step a request in stage 3 may take over: decided, with
+  // its beats in the array, and no tag write shown
+  always_comb begin
+    for (int i = 0; i < WB_ENTRIES; i++) begin
+      settle_lines_o[i].valid = entry_q[i].valid && (entry_q[i].done ||
+          (entry_q[i].looked && (!entry_q[i].keep || (&entry_q[i].written)) &&
+           !(upd_shown_q && upd_idx_q == wb_idx_t'(i))));
+      settle_lines_o[i].addr = entry_q[i].addr;
+      settle_dirty_o[i] = entry_q[i].keep && !entry_q[i].done;
+    end
   end
 
   // Entry state
   logic pop;
 
   assign pop = (count != 0) && entry_q[head_q[PtrBits-1:0]].complete &&
-      (dropped[head_q[PtrBits-1:0]] || entry_q[head_q[PtrBits-1:0]].done) &&
-      !(beat_valid_o && beat_idx == head_q[PtrBits-1:0]);
+      entry_q[head_q[PtrBits-1:0]].done && !(beat_valid_o && beat_idx == head_q[PtrBits-1:0]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -343,11 +404,15 @@ module tst_core_wb #(
       tail_q <= '0;
       expect_last_q <= 1'b0;
       lookup_busy_q <= 1'b0;
+      lookup_void_q <= 1'b0;
       lookup_idx_q <= '0;
       upd_shown_q <= 1'b0;
+      upd_idx_q <= '0;
+      last_beat_q <= 1'b0;
       error_o <= '0;
     end else begin
       error_o <= '0;
+      last_beat_q <= accept && expect_last_q;
 
       // Stale entries first, so a new writeback taken into a freed entry wins
       for (int i = 0; i < WB_ENTRIES; i++) begin
@@ -364,6 +429,23 @@ module tst_core_wb #(
         head_q <= head_q + 1'b1;
       end
 
+      if (lookup_valid_o && lookup_ready_i) begin
+        lookup_busy_q <= 1'b1;
+        lookup_void_q <= 1'b0;
+        lookup_idx_q  <= lookup_idx;
+      end
+      if (result_valid_i) begin
+        lookup_busy_q <= 1'b0;
+        if (!lookup_void_q) begin
+          entry_q[lookup_idx_q].looked <= 1'b1;
+          entry_q[lookup_idx_q].keep <= !entry_q[lookup_idx_q].crossed &&
+              (entry_q[lookup_idx_q].by_mshr || (result_owned && result_unique));
+          entry_q[lookup_idx_q].owned <= result_owned;
+          entry_q[lookup_idx_q].way <= entry_q[lookup_idx_q].by_mshr ?
+              entry_q[lookup_idx_q].mshr_way : result_way;
+        end
+      end
+
       if (accept) begin
         if (!expect_last_q) begin
           if (core_wb_i.last) begin
@@ -372,31 +454,26 @@ module tst_core_wb #(
             entry_q[fill_idx] <= '0;
             entry_q[fill_idx].valid <= 1'b1;
             entry_q[fill_idx].addr <= core_wb_i.addr;
-            entry_q[fill_idx].crossed <= crossing;
+            entry_q[fill_idx].crossed <= crossing || (offer_mshr && !offer_unique);
+            entry_q[fill_idx].by_mshr <= !crossing && offer_mshr && offer_unique;
+            entry_q[fill_idx].mshr_way <= offer_way;
             tail_q <= tail_q + 1'b1;
             expect_last_q <= 1'b1;
           end
         end else begin
           expect_last_q <= 1'b0;
-          if (core_wb_i.last && core_wb_i.addr == entry_q[fill_idx].addr) begin
+          if (!discard) begin
             entry_q[fill_idx].complete <= 1'b1;
           end else begin
             error_o <= error_of(ERR_L1_PROTOCOL, core_wb_i.addr);
             entry_q[fill_idx].valid <= 1'b0;
             tail_q <= tail_q - 1'b1;
+            // its lookup result, still to come, belongs to no entry
+            if (lookup_busy_q && lookup_idx_q == fill_idx && !result_valid_i) begin
+              lookup_void_q <= 1'b1;
+            end
           end
         end
-      end
-
-      if (lookup_valid_o && lookup_ready_i) begin
-        lookup_busy_q <= 1'b1;
-        lookup_idx_q  <= lookup_idx;
-      end
-      if (result_valid_i) begin
-        lookup_busy_q <= 1'b0;
-        entry_q[lookup_idx_q].looked <= 1'b1;
-        entry_q[lookup_idx_q].keep <= result_keep;
-        entry_q[lookup_idx_q].way <= result_way;
       end
 
       if (beat_valid_o && beat_ready_i) begin
@@ -404,14 +481,22 @@ module tst_core_wb #(
       end
 
       upd_shown_q <= upd_valid_o && !upd_ready_i;
-      if (upd_valid_o && upd_ready_i) begin
+      upd_idx_q   <= done_idx;
+      if ((upd_valid_o && upd_ready_i) || (|mshr_lost_o)) begin
+        entry_q[done_idx].done <= 1'b1;
+      end
+      if (done_found && !upd_shown_q && !done_blocked && !done_write && !done_mshr) begin
         entry_q[done_idx].done <= 1'b1;
       end
 
-      // A claimed writeback needs no tag write, unless it is already shown
       for (int i = 0; i < WB_ENTRIES; i++) begin
+        // A claimed writeback needs no tag write, unless it is already shown
         if (claim_i && entry_q[i].valid && entry_q[i].keep && (&entry_q[i].written) &&
-            entry_q[i].addr == merge_addr_i && !(upd_shown_q && done_idx == wb_idx_t'(i))) begin
+            entry_q[i].addr == merge_addr_i && !(upd_shown_q && upd_idx_q == wb_idx_t'(i))) begin
+          entry_q[i].done <= 1'b1;
+        end
+        // A request that commits in stage 3 has written the step's bits itself
+        if (settle_i.valid && settle_lines_o[i].valid && entry_q[i].addr == settle_i.addr) begin
           entry_q[i].done <= 1'b1;
         end
       end
@@ -477,8 +562,43 @@ module tst_core_wb #(
   else $error("writeback taken while a probe of its line waits for the L1's answer");
   a_update_after_data :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      upd_valid_o |-> (&entry_q[done_idx].written))
+      upd_valid_o && entry_q[done_idx].keep |-> (&entry_q[done_idx].written))
   else $error("L1 bits cleared before the writeback data is in the array");
+  a_dropped_writes_nothing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      beat_valid_o |-> entry_q[beat_idx].keep && !entry_q[beat_idx].crossed)
+  else $error("data of a dropped writeback written into the array");
+  a_lost_one_mshr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(mshr_lost_o))
+  else $error("L1 bits of one line cleared in two MSHRs");
+  a_no_step_under_commit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (upd_valid_o && !upd_shown_q) || (|mshr_lost_o) |->
+      !(stage3_line_i.valid && stage3_line_i.addr == entry_q[done_idx].addr))
+  else $error("writeback step started while a request of its line is in stage 3");
+  // A kept writeback's beats land before any later grant of its line: an
+  // MSHR of the line answers the L1 only after a probe, which waits for them
+  logic beat_after_grant;
+
+  always_comb begin
+    beat_after_grant = 1'b0;
+    for (int m = 0; m < CFG.MSHRS; m++) begin
+      beat_after_grant |= mshr_view_i[m].valid && mshr_view_i[m].kind != REQ_COLLECT &&
+          mshr_view_i[m].addr == beat_o.addr && !mshr_unique_i[m];
+    end
+  end
+
+  a_beat_before_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      beat_valid_o && beat_ready_i |-> !beat_after_grant || line_probed[beat_idx])
+  else $error("writeback beat of line %h after the L1 lost its unique copy", beat_o.addr);
+  for (genvar i = 0; i < WB_ENTRIES; i++) begin : g_settle
+    a_settle_decided :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        settle_i.valid && entry_q[i].valid && entry_q[i].addr == settle_i.addr |->
+        settle_lines_o[i].valid)
+    else $error("request committed over an undecided writeback of line %h", settle_i.addr);
+  end
 `endif
 
 endmodule

@@ -56,6 +56,9 @@ module tst_mshr_entry #(
   input tst_pkg::probe_kind_e probe_done_kind_i,
   input logic probe_had_copy_i,
   input logic probe_dirty_i,
+  // L1 copy as the core port needs it
+  output logic l1_unique_o,
+  input logic l1_lost_i,
   // data array
   output logic fill_req_o,
   input logic fill_done_i,
@@ -118,6 +121,9 @@ module tst_mshr_entry #(
   logic arr_valid_q, arr_valid_d;
   logic l1_present_q, l1_present_d;
   logic l1_unique_q, l1_unique_d;
+  // The L1 was answered after its last probe answer, or since allocation
+  logic l1_granted_q, l1_granted_d;
+  logic l1_lost;
 
   // Requests seen while outstanding; fdest equal to this stop means none
   stop_id_t rec_fdest_q, rec_fdest_d;
@@ -298,6 +304,10 @@ module tst_mshr_entry #(
     end
   end
 
+  // A clear from the core port counts unless an answer followed the last
+  // probe answer, or comes now
+  assign l1_lost = l1_lost_i && (probe_done_i || !l1_granted_q) && !rsp_done_i;
+
   // Tag write at hand-on; a way whose data leaves keeps P with no tokens until read out
   always_comb begin
     tag_o = '0;
@@ -307,7 +317,7 @@ module tst_mshr_entry #(
     tag_o.state.tokens = kept_tokens;
     tag_o.state.prio = prio_q;
     tag_o.state.dirty = dirty_q && !send_all;
-    tag_o.state.l1_present = l1_present_q;
+    tag_o.state.l1_present = l1_present_q && !l1_lost;
     tag_o.state.l1_unique = l1_unique_q;
   end
 
@@ -422,6 +432,7 @@ module tst_mshr_entry #(
     arr_valid_d  = arr_valid_q;
     l1_present_d = l1_present_q;
     l1_unique_d  = l1_unique_q;
+    l1_granted_d = l1_granted_q;
     rec_fdest_d  = rec_fdest_q;
     rec_store_d  = rec_store_q;
     in_flight_d  = in_flight_q;
@@ -481,6 +492,7 @@ module tst_mshr_entry #(
     end
     if (probe_done_i) begin
       probe_wait_d = 1'b0;
+      l1_granted_d = 1'b0;
       l1_unique_d  = 1'b0;
       l1_present_d = probe_done_kind_i == PROBE_DOWNGRADE && probe_had_copy_i;
       if (probe_dirty_i) begin
@@ -496,6 +508,7 @@ module tst_mshr_entry #(
       head_d = (32'(head_q) == Merges - 1) ? '0 : head_q + 1'b1;
       l1_present_d = 1'b1;
       l1_unique_d = l1_unique_q || rsp_done_grant_i == GRANT_UNIQUE;
+      l1_granted_d = 1'b1;
     end
     if (merge_i) begin
       ids_d[tail] = merge_id_i;
@@ -525,6 +538,7 @@ module tst_mshr_entry #(
           arr_valid_d = alloc_data_i.data_in_array && alloc_data_i.state.tokens != '0;
           l1_present_d = alloc_kind != ALLOC_COLLECT && alloc_data_i.state.l1_present;
           l1_unique_d = alloc_kind != ALLOC_COLLECT && alloc_data_i.state.l1_unique;
+          l1_granted_d = 1'b0;
           rec_fdest_d = stop_id_i;
           rec_store_d = 1'b0;
           back_d = 1'b0;
@@ -627,6 +641,14 @@ module tst_mshr_entry #(
 
       default: phase_d = PHASE_IDLE;
     endcase
+
+    // A writeback that crossed a probe answer was dropped: the L1 answered
+    // from its writeback buffer and kept nothing. After a later answer the
+    // L1 holds that answer's copy, so the clear is ignored then.
+    if (l1_lost) begin
+      l1_present_d = 1'b0;
+      l1_unique_d  = 1'b0;
+    end
   end
 
   // View for the stop, the snoop engine and the core port
@@ -669,6 +691,7 @@ module tst_mshr_entry #(
       arr_valid_q  <= 1'b0;
       l1_present_q <= 1'b0;
       l1_unique_q  <= 1'b0;
+      l1_granted_q <= 1'b0;
       rec_fdest_q  <= '0;
       rec_store_q  <= 1'b0;
       in_flight_q  <= 1'b0;
@@ -699,6 +722,7 @@ module tst_mshr_entry #(
       arr_valid_q  <= arr_valid_d;
       l1_present_q <= l1_present_d;
       l1_unique_q  <= l1_unique_d;
+      l1_granted_q <= l1_granted_d;
       rec_fdest_q  <= rec_fdest_d;
       rec_store_q  <= rec_store_d;
       in_flight_q  <= in_flight_d;
@@ -718,6 +742,7 @@ module tst_mshr_entry #(
   end
 
   assign view_o      = view_q;
+  assign l1_unique_o = l1_unique_q;
   assign free_o      = phase_q == PHASE_IDLE && !in_flight_q;
   assign in_flight_o = in_flight_q;
   assign ring_o      = ring_q;
@@ -764,6 +789,13 @@ module tst_mshr_entry #(
   a_no_answer_to_unique :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_done_i |-> !l1_unique_q)
   else $error("tst_mshr_entry: answer while the L1 may hold the line unique");
+  a_lost_not_unique :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) l1_lost |-> !l1_unique_q || probe_done_i)
+  else $error("tst_mshr_entry: L1 copy dropped while the L1 may hold the line unique");
+  a_lost_after_answer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l1_lost_i |-> phase_q != PHASE_IDLE && kind_q != REQ_COLLECT)
+  else $error("tst_mshr_entry: L1 copy dropped in an entry that does not answer the L1");
   a_alloc_when_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> free_o)
   else $error("tst_mshr_entry: allocation of a busy entry");

@@ -14,6 +14,8 @@ module tst_mshr_file #(
   input logic rst_ni,
   input tst_pkg::stop_id_t stop_id_i,
   output tst_pkg::mshr_view_t [CFG.MSHRS-1:0] view_o,
+  output logic [CFG.MSHRS-1:0] l1_unique_o,
+  input logic [CFG.MSHRS-1:0] l1_lost_i,
   // core port
   input logic alloc_valid_i,
   input tst_pkg::mshr_alloc_t alloc_i,
@@ -191,6 +193,8 @@ module tst_mshr_file #(
       .probe_done_kind_i(probe_done_kind),
       .probe_had_copy_i (probe_done_i.had_copy),
       .probe_dirty_i    (probe_done_i.dirty),
+      .l1_unique_o      (l1_unique_o[i]),
+      .l1_lost_i        (l1_lost_i[i]),
       .fill_req_o       (fill_req[i]),
       .fill_done_i      (fill_done[i]),
       .load_req_o       (load_req[i]),

@@ -75,6 +75,8 @@ module tst_l2c #(
   queued_lines_t [MaxRings-1:0]                queued_flip;
   queued_lines_t [MaxRings-1:0]                probing;
   mshr_view_t  [CFG.MSHRS-1:0]                 mshr_view;
+  logic        [CFG.MSHRS-1:0]                 mshr_unique;
+  logic        [CFG.MSHRS-1:0]                 mshr_lost;
   victim_view_t [CFG.VICTIMS-1:0]              victim_view;
 
   ring_req_t   [MaxRings-1:0] snoop_req;
@@ -400,6 +402,8 @@ module tst_l2c #(
     .rst_ni            (rst_n),
     .stop_id_i         (stop_id_i),
     .view_o            (mshr_view),
+    .l1_unique_o       (mshr_unique),
+    .l1_lost_i         (mshr_lost),
     .alloc_valid_i     (alloc_valid),
     .alloc_i           (alloc),
     .alloc_ready_o     (alloc_ready),
@@ -491,6 +495,8 @@ module tst_l2c #(
     .busy_i           (busy),
     .probing_i        (probing),
     .mshr_view_i      (mshr_view),
+    .mshr_unique_i    (mshr_unique),
+    .mshr_lost_o      (mshr_lost),
     .victim_view_i    (victim_view),
     .alloc_valid_o    (alloc_valid),
     .alloc_o          (alloc),

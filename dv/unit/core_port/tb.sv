@@ -55,6 +55,8 @@ module tb;
   busy_line_t [MaxRings-1:0][SnoopStages-1:0] busy_i;
   queued_lines_t [MaxRings-1:0] probing_i;
   mshr_view_t [Mshrs-1:0] mshr_view_i;
+  logic [Mshrs-1:0] mshr_unique_i;
+  logic [Mshrs-1:0] mshr_lost_o;
   victim_view_t [Victims-1:0] victim_view_i;
   logic alloc_valid_o;
   mshr_alloc_t alloc_o;
@@ -125,6 +127,8 @@ module tb;
     .busy_i           (busy_i),
     .probing_i        (probing_i),
     .mshr_view_i      (mshr_view_i),
+    .mshr_unique_i    (mshr_unique_i),
+    .mshr_lost_o      (mshr_lost_o),
     .victim_view_i    (victim_view_i),
     .alloc_valid_o    (alloc_valid_o),
     .alloc_o          (alloc_o),
@@ -274,9 +278,9 @@ module tb;
   line_data_t data_mem[Sets][Ways];
 
   typedef struct {
-    bit valid;
-    line_addr_t addr;
-    tag_way_t ways[Ways];
+    bit              valid;
+    line_addr_t      addr;
+    tag_way_t        ways[Ways];
     logic [Ways-1:0] mru;
     logic [Ways-1:0] reserved;
   } read_record_t;
@@ -339,26 +343,28 @@ module tb;
   // MSHR file model
   // ---------------------------------------------------------------------------
   typedef struct {
-    bit valid;
-    line_addr_t addr;
-    way_idx_t way;
-    alloc_kind_e kind;
-    bit data_in_array;
-    bit has_victim;
-    victim_idx_t victim;
-    int unsigned delay;
-    bit installed;
-    int unsigned count;
-    core_id_t ids[Merges];
-    core_req_kind_e kinds[Merges];
-    grant_e grants[Merges];
-    int unsigned sent;
-    int unsigned beat;
-    bit probe_after;
-    bit probe_first;
-    line_data_t data;
-    bit probing;
+    bit              valid;
+    line_addr_t      addr;
+    way_idx_t        way;
+    alloc_kind_e     kind;
+    bit              data_in_array;
+    bit              has_victim;
+    victim_idx_t     victim;
+    int unsigned     delay;
+    bit              installed;
+    int unsigned     count;
+    core_id_t        ids[Merges];
+    core_req_kind_e  kinds[Merges];
+    grant_e          grants[Merges];
+    int unsigned     sent;
+    int unsigned     beat;
+    bit              probe_after;
+    bit              probe_first;
+    line_data_t      data;
+    bit              probing;
     longint unsigned freed;
+    bit              unique_l1;
+    bit              granted;
   } mshr_model_t;
 
   mshr_model_t mshr[Mshrs];
@@ -378,15 +384,15 @@ module tb;
   // Evict unit model
   // ---------------------------------------------------------------------------
   typedef struct {
-    bit valid;
-    line_addr_t addr;
-    way_idx_t way;
+    bit          valid;
+    line_addr_t  addr;
+    way_idx_t    way;
     line_state_t state;
     int unsigned step;
     int unsigned delay;
-    bit probe_asked;
-    bit probe_done;
-    bit prepared;
+    bit          probe_asked;
+    bit          probe_done;
+    bit          prepared;
   } victim_model_t;
 
   victim_model_t victim_model[Victims];
@@ -403,10 +409,10 @@ module tb;
   // offered, and its done pulse names that tag.
   // ---------------------------------------------------------------------------
   typedef struct {
-    probe_req_t req;
+    probe_req_t  req;
     int unsigned prober;
-    bit done_leave;
-    bit named;
+    bit          done_leave;
+    bit          named;
   } prober_item_t;
 
   prober_item_t prober_queue[Probers][$];
@@ -414,10 +420,10 @@ module tb;
   prober_item_t issue_order[$];
 
   typedef struct {
-    bit had_copy;
-    bit dirty;
+    bit         had_copy;
+    bit         dirty;
     line_data_t data;
-    bit wb_merge;
+    bit         wb_merge;
   } probe_answer_t;
 
   int unsigned probes_done = 0;
@@ -441,7 +447,7 @@ module tb;
   localparam int unsigned SnoopBitsCycles = 200;
 
   typedef struct {
-    probe_req_t req;
+    probe_req_t      req;
     longint unsigned due;
   } bits_due_t;
 
@@ -467,9 +473,9 @@ module tb;
   // Snoop model: busy lines and token changes
   // ---------------------------------------------------------------------------
   typedef struct {
-    bit valid;
+    bit         valid;
     line_addr_t addr;
-    bit getm;
+    bit         getm;
   } snoop_t;
 
   snoop_t snoop_pipe[MaxRings][SnoopStages];
@@ -504,29 +510,29 @@ module tb;
   } l1_state_e;
 
   typedef struct {
-    l1_state_e state;
-    bit dirty;
-    line_data_t data;
+    l1_state_e   state;
+    bit          dirty;
+    line_data_t  data;
     int unsigned outstanding;
   } l1_line_t;
 
   l1_line_t l1[line_addr_t];
 
   typedef struct {
-    bit valid;
-    core_req_kind_e kind;
-    line_addr_t addr;
+    bit              valid;
+    core_req_kind_e  kind;
+    line_addr_t      addr;
     longint unsigned accepted;
-    bit behind;
-    bit committed;
-    bit is_hit;
-    grant_e hit_grant;
-    bit hit_has_data;
+    bit              behind;
+    bit              committed;
+    bit              is_hit;
+    grant_e          hit_grant;
+    bit              hit_has_data;
     longint unsigned first_beat;
-    int unsigned beats;
-    line_data_t data;
-    grant_e grant;
-    bit has_data;
+    int unsigned     beats;
+    line_data_t      data;
+    grant_e          grant;
+    bit              has_data;
   } request_t;
 
   request_t requests[MaxIds];
@@ -581,20 +587,21 @@ module tb;
   typedef struct {
     line_addr_t addr;
     line_data_t data;
-    bit expect_keep;
-    bit may_merge;
+    bit         expect_keep;
+    bit         may_merge;
   } wb_record_t;
 
   wb_record_t wb_records[$];
   bit wb_seen_line[line_addr_t];
+  bit wb_drop_line[line_addr_t];
 
   // Probes seen by the L1, answered in order
   typedef struct {
-    probe_t probe;
-    probe_answer_t answer;
-    int unsigned delay;
-    int unsigned beat;
-    bit broken;
+    probe_t          probe;
+    probe_answer_t   answer;
+    int unsigned     delay;
+    int unsigned     beat;
+    bit              broken;
     longint unsigned last_cycle;
   } l1_probe_t;
 
@@ -769,6 +776,7 @@ module tb;
     check_l1_bits();
 
     // Neighbours
+    mshr_lost_model();
     mshr_model(alloc_fire, merge_fire, mshr_rsp_fire, victim_fire);
     evict_model(victim_fire);
     snoop_model();
@@ -927,8 +935,9 @@ module tb;
     end
     entry = tag_mem[set_of(tag_upd_o.addr)][way];
     if (entry.state.l1_unique && requests[id].behind) begin
-      fail($sformatf("hit on line %h, which an earlier answer may have made unique in the L1",
-                     tag_upd_o.addr));
+      fail($sformatf(
+           "hit on line %h, which an earlier answer may have made unique in the L1", tag_upd_o.addr
+           ));
     end
     has_data = 1'b1;
     case (requests[id].kind)
@@ -950,6 +959,11 @@ module tb;
       fail("hit with data committed without its data read");
     end
     if (!mru_valid_o || mru_way_o != way_idx_t'(way)) fail("hit did not touch its MRU bit");
+    // a hit over a kept writeback of its line sets dirty in the writeback's place
+    if (tag_upd_o.mask.dirty) begin
+      if (!tag_upd_o.state.dirty) fail("hit cleared dirty");
+      check_wb_completion(tag_upd_o);
+    end
     requests[id].committed = 1'b1;
     requests[id].is_hit = 1'b1;
     requests[id].hit_grant = grant;
@@ -1002,7 +1016,8 @@ module tb;
     if (mshr_of(addr) >= 0) fail("allocation for a line that has an MSHR");
     if (victim_of(addr) >= 0) fail("allocation for a line held by the evict unit");
     if (line_busy_now(addr)) fail("allocation on a busy line");
-    if (probe_pending(addr)) fail($sformatf("allocation for line %h before its probe is done", addr));
+    if (probe_pending(addr))
+      fail($sformatf("allocation for line %h before its probe is done", addr));
     kind = (requests[id].kind == CORE_READ_SHARED) ? ALLOC_GETS : ALLOC_GETM;
     if (alloc_o.kind != kind) fail("allocation of the wrong kind");
     way = find_present(addr);
@@ -1014,9 +1029,9 @@ module tb;
           )][way].state.l1_unique) begin
         fail("allocation for a line that hits");
       end
-      if (int'(alloc_o.way) != way || !alloc_o.data_in_array || alloc_o.state != tag_mem[set_of(
-              addr
-          )][way].state) begin
+      if (int'(alloc_o.way) != way || !alloc_o.data_in_array || !alloc_state_ok(
+              addr, way, alloc_o.state
+          )) begin
         fail("allocation for a present line without its way and state");
       end
       if (victim_fire) fail("victim handed over for a present line");
@@ -1060,6 +1075,32 @@ module tb;
     requests[id].committed = 1'b1;
   endtask
 
+  // An allocation over a writeback of its line starts with the L1 copy gone,
+  // and with dirty set when the writeback is kept
+  function automatic bit alloc_state_ok(line_addr_t addr, int way, line_state_t state);
+    line_state_t expected;
+    int found;
+    expected = tag_mem[set_of(addr)][way].state;
+    found = -1;
+    for (int i = 0; i < wb_records.size(); i++) begin
+      if (wb_records[i].addr == addr) found = i;
+    end
+    if (found >= 0) begin
+      expected.l1_present = 1'b0;
+      expected.l1_unique = 1'b0;
+      expected.dirty = 1'b1;
+      if (state != expected) return 1'b0;
+      if (data_mem[set_of(addr)][way] != wb_records[found].data) return 1'b0;
+      wb_records.delete(found);
+      writebacks_kept++;
+      return 1'b1;
+    end
+    if (state == expected) return 1'b1;
+    expected.l1_present = 1'b0;
+    expected.l1_unique = 1'b0;
+    return wb_drop_line.exists(addr) && state == expected;
+  endfunction
+
   task automatic check_merge();
     int id;
     int m;
@@ -1088,7 +1129,11 @@ module tb;
     bit l1_only;
     l1_only = !tag_upd_o.mask.tag && (tag_upd_o.mask.l1_present || tag_upd_o.mask.l1_unique);
     if (l1_only && (tag_upd_stale_o || (tag_fill_i.valid && tag_fill_i.way == tag_upd_o.way &&
-        set_of(tag_fill_i.addr) == set_of(tag_upd_o.addr) && tag_fill_i.addr != tag_upd_o.addr))) begin
+        set_of(
+            tag_fill_i.addr
+        ) == set_of(
+            tag_upd_o.addr
+        ) && tag_fill_i.addr != tag_upd_o.addr))) begin
       // the tag array drops an L1-bit write whose way was filled with another line
       writes_dropped++;
       return;
@@ -1318,10 +1363,12 @@ module tb;
         wb_active = 1'b0;
         record.addr = wb_addr;
         record.data = wb_data;
-        record.expect_keep = find_l1_way(wb_addr) >= 0;
+        record.expect_keep = !wb_crossed && find_l1_way(wb_addr) >= 0;
         record.may_merge = 1'b1;
         if (wb_crossed) begin
-          // answered by the probe already: dropping it and keeping it are both right
+          // answered by the probe already, so dropped
+          writebacks_dropped++;
+          wb_drop_line[wb_addr] = 1'b1;
         end else if (record.expect_keep) begin
           wb_records.push_back(record);
           wb_seen_line[wb_addr] = 1'b1;
@@ -1364,6 +1411,7 @@ module tb;
     wb_beat = 0;
     wb_crossed = 1'b0;
     wb_pending_l1[addr] = 1'b1;
+    wb_drop_line.delete(addr);
     line.state = L1_INVALID;
     line.dirty = 1'b0;
     l1[addr] = line;
@@ -1464,6 +1512,8 @@ module tb;
         mshr[m].beat = 0;
         mshr[m].probe_after = mshr_probes && chance(30);
         mshr[m].probing = 1'b0;
+        mshr[m].unique_l1 = alloc_o.state.l1_unique;
+        mshr[m].granted = 1'b0;
         // the L1 may hold the line unique, so the MSHR collects it before answering
         mshr[m].probe_first = alloc_o.data_in_array && alloc_o.state.l1_unique;
         if (mshr[m].probe_first) begin
@@ -1491,6 +1541,8 @@ module tb;
         mshr[m].beat = 1;
       end else begin
         mshr[m].beat = 0;
+        if (mshr[m].grants[mshr[m].sent] == GRANT_UNIQUE) mshr[m].unique_l1 = 1'b1;
+        mshr[m].granted = 1'b1;
         mshr[m].sent++;
         if (mshr[m].sent == mshr[m].count) begin
           mshr_rsp_busy = 1'b0;
@@ -1580,6 +1632,34 @@ module tb;
       mshr_view_i[i].mergeable <= mshr_mergeable(i);
       mshr_view_i[i].full <= mshr[i].valid && mshr[i].kind != ALLOC_COLLECT &&
           mshr[i].count >= Merges;
+      mshr_unique_i[i] <= mshr[i].valid && mshr[i].unique_l1;
+    end
+  endtask
+
+  // A dropped writeback clears the L1 copy in the MSHR of its line, which
+  // writes it into the tags with its fill, modelled here. An answer to the L1
+  // after the MSHR's last probe keeps the copy.
+  int unsigned mshr_clears = 0;
+
+  task automatic mshr_lost_model();
+    int way;
+    for (int m = 0; m < Mshrs; m++) begin
+      if (!mshr_lost_o[m]) continue;
+      if (!mshr_view_i[m].valid || !mshr[m].valid || mshr[m].kind == ALLOC_COLLECT) begin
+        fail($sformatf("L1 copy cleared in MSHR %0d, which answers no L1", m));
+        continue;
+      end
+      if (mshr[m].unique_l1) begin
+        fail($sformatf("L1 copy of line %h cleared while unique", mshr[m].addr));
+      end
+      mshr_clears++;
+      // the model writes the L1 bits of its answers with the fill
+      if (mshr[m].granted || mshr[m].installed) continue;
+      way = int'(mshr[m].way);
+      if (tag_mem[set_of(mshr[m].addr)][way].addr == mshr[m].addr) begin
+        tag_mem[set_of(mshr[m].addr)][way].state.l1_present = 1'b0;
+        tag_mem[set_of(mshr[m].addr)][way].state.l1_unique  = 1'b0;
+      end
     end
   endtask
 
@@ -1678,15 +1758,15 @@ module tb;
           if (prober_wait[p][i].req.tag == probe_done_o[p].tag) found = i;
         end
         if (found < 0) begin
-          fail($sformatf("done pulse for prober %0d tag %0d with nothing asked", p,
-                         probe_done_o[p].tag));
+          fail($sformatf(
+               "done pulse for prober %0d tag %0d with nothing asked", p, probe_done_o[p].tag));
           continue;
         end
         item = prober_wait[p][found];
         for (int i = 0; i < found; i++) begin
           if (prober_wait[p][i].req.addr == item.req.addr) begin
-            fail($sformatf("probe of line %h done ahead of an older probe of its line",
-                           item.req.addr));
+            fail($sformatf(
+                 "probe of line %h done ahead of an older probe of its line", item.req.addr));
           end
         end
         if (found != 0) dones_passed[p]++;
@@ -1707,24 +1787,33 @@ module tb;
                  ));
           end
           if (answer.had_copy && !probe_done_o[p].had_copy) fail("done pulse lost had_copy");
-          if (probe_done_o[p].dirty && !answer.dirty) claim_writeback(item.req);
+          if (probe_done_o[p].dirty && !answer.dirty) claim_writeback(item.req, p);
           entry = tag_mem[set_of(item.req.addr)][item.req.way];
           if (snoop_prober(p)) begin
             snoop_dones++;
             if (cycle != logged.last_cycle + 1) begin
-              fail($sformatf("snoop probe of line %h done %0d cycles after the L1's last beat",
-                             item.req.addr, cycle - logged.last_cycle));
+              fail($sformatf(
+                   "snoop probe of line %h done %0d cycles after the L1's last beat",
+                   item.req.addr,
+                   cycle - logged.last_cycle
+                   ));
             end
-            if (answer.dirty && !logged.broken && entry.addr == item.req.addr &&
-                forwarded_line(item.req) != answer.data) begin
-              fail($sformatf("dirty probe data of line %h neither in the array nor forwarded",
-                             item.req.addr));
+            if (answer.dirty && !logged.broken && entry.addr == item.req.addr && forwarded_line(
+                    item.req
+                ) != answer.data) begin
+              fail($sformatf(
+                   "dirty probe data of line %h neither in the array nor forwarded", item.req.addr
+                   ));
             end
             if (entry.addr == item.req.addr) begin
               snoop_bits_due.push_back('{req: item.req, due: cycle + SnoopBitsCycles});
             end
           end else if (p == int'(PROBER_MSHR) && entry.addr == item.req.addr) begin
             // the MSHR writes the L1 bits with its fill, modelled here
+            if (mshr_of(item.req.addr) >= 0) begin
+              mshr[mshr_of(item.req.addr)].unique_l1 = 1'b0;
+              mshr[mshr_of(item.req.addr)].granted = 1'b0;
+            end
             entry.state.l1_unique = 1'b0;
             if (item.req.kind == PROBE_INVALIDATE || !probe_done_o[p].had_copy) begin
               entry.state.l1_present = 1'b0;
@@ -1736,8 +1825,9 @@ module tb;
             fail("L1 bits not cleared by the time of the done pulse");
           end
           // After a broken answer the line's data is undefined
-          if (!snoop_prober(p) && answer.dirty && !logged.broken && entry.addr == item.req.addr &&
-              data_mem[set_of(
+          if (!snoop_prober(
+                  p
+              ) && answer.dirty && !logged.broken && entry.addr == item.req.addr && data_mem[set_of(
                   item.req.addr
               )][item.req.way] != answer.data) begin
             fail("dirty probe data not in the array by the done pulse");
@@ -1778,8 +1868,11 @@ module tb;
       if (!l1_bits_left(snoop_bits_due[i].req)) begin
         snoop_bits_due.delete(i);
       end else if (cycle > snoop_bits_due[i].due) begin
-        fail($sformatf("L1 bits of line %h not cleared %0d cycles after the snoop's done pulse",
-                       snoop_bits_due[i].req.addr, SnoopBitsCycles));
+        fail($sformatf(
+             "L1 bits of line %h not cleared %0d cycles after the snoop's done pulse",
+             snoop_bits_due[i].req.addr,
+             SnoopBitsCycles
+             ));
         snoop_bits_due.delete(i);
       end
     end
@@ -1824,7 +1917,7 @@ module tb;
   endtask
 
   // A writeback that a probe reported as dirty: its data must be in the array
-  task automatic claim_writeback(probe_req_t req);
+  task automatic claim_writeback(probe_req_t req, int prober);
     int found;
     found = -1;
     for (int i = 0; i < wb_records.size(); i++) begin
@@ -1834,7 +1927,7 @@ module tb;
     if (data_mem[set_of(req.addr)][req.way] != wb_records[found].data) begin
       fail("probe reported a writeback as dirty before its data reached the array");
     end
-    if (req.kind == PROBE_INVALIDATE) begin
+    if (req.kind == PROBE_INVALIDATE || prober == int'(PROBER_MSHR)) begin
       wb_records.delete(found);
       writebacks_kept++;
     end
@@ -2108,6 +2201,7 @@ module tb;
     probing_history[0] = '0;
     probing_history[1] = '0;
     mshr_view_i <= '0;
+    mshr_unique_i <= '0;
     victim_view_i <= '0;
     req_shown_valid = 1'b0;
     mshr_rsp_busy   = 1'b0;
@@ -2115,6 +2209,7 @@ module tb;
     for (int i = 0; i < DataReadLatency; i++) read_pipe_valid[i] = 1'b0;
     answer_log_any.delete();
     wb_seen_line.delete();
+    wb_drop_line.delete();
     reset_models();
     wait_cycles(3);
     rst_ni <= 1'b1;
@@ -2454,8 +2549,13 @@ module tb;
     end
     wait_quiet(300);
     if (probes_done == done_before) fail("probe never completed");
-    if (tag_mem[set_of(b)][2].addr != b || !tag_mem[set_of(b)][2].state.l1_present ||
-        !tag_mem[set_of(b)][2].state.l1_unique) begin
+    if (tag_mem[set_of(
+            b
+        )][2].addr != b || !tag_mem[set_of(
+            b
+        )][2].state.l1_present || !tag_mem[set_of(
+            b
+        )][2].state.l1_unique) begin
       fail("stale probe cleared another line's L1 bits");
     end
   endtask
@@ -2493,8 +2593,13 @@ module tb;
     end
     wait_quiet(300);
     if (probes_done == done_before) fail("probe never completed");
-    if (tag_mem[set_of(b)][5].addr != b || !tag_mem[set_of(b)][5].state.l1_present ||
-        !tag_mem[set_of(b)][5].state.l1_unique) begin
+    if (tag_mem[set_of(
+            b
+        )][5].addr != b || !tag_mem[set_of(
+            b
+        )][5].state.l1_present || !tag_mem[set_of(
+            b
+        )][5].state.l1_unique) begin
       fail("probe of a handed-over way cleared another line's L1 bits");
     end
   endtask
@@ -2551,7 +2656,9 @@ module tb;
     stall_probe = 0;
     probe_done_cycle = 0;
     waited = 0;
-    while (probe_pending(held) && waited < 500) begin
+    while (probe_pending(
+        held
+    ) && waited < 500) begin
       @(posedge clk_i);
       waited++;
     end
@@ -2584,6 +2691,135 @@ module tb;
     if (l1_of(a).data != value) fail("read after the writeback returned the old line");
   endtask
 
+  // A hit of a line the L1 has just written back takes the usual 8 cycles,
+  // whichever cycle after the writeback's last beat the request comes in, and
+  // returns the written data
+  task automatic test_hit_after_wb();
+    line_addr_t a;
+    line_data_t value;
+    int unsigned hits_before;
+    int unsigned waited;
+    rate_store = 0;
+    exact_latency = 1'b1;
+    for (int gap = 0; gap < 7; gap++) begin
+      a = pool_line(gap % 4, 3 + gap / 4);
+      value = random_line();
+      install_line(a, 1 + gap % 6, make_state(16, 1'b1, 1'b1, 1'b1), golden_of(a));
+      give_l1(a, L1_UNIQUE, 1'b1, value);
+      golden[a] = value;
+      wait_cycles(4);
+      hits_before = hits;
+      start_writeback(a);
+      waited = 0;
+      while (wb_active && waited < 100) begin
+        @(posedge clk_i);
+        waited++;
+      end
+      wait_cycles(gap);
+      send_request(gap % 2 == 0 ? CORE_READ_SHARED : CORE_READ_UNIQUE, a);
+      wait_quiet(400);
+      if (hits != hits_before + 1)
+        fail($sformatf("read %0d cycles after the writeback missed", gap));
+      if (l1_of(a).data != value) fail("read after the writeback returned the old line");
+    end
+    if (writebacks_kept != 7)
+      fail($sformatf("%0d writebacks completed, expected 7", writebacks_kept));
+  endtask
+
+  // The L1 moves its modified line into the writeback buffer and answers a
+  // snoop's downgrade from there. The writeback that follows the answer is
+  // dropped, and the line counts as not held by the L1 from then on.
+  task automatic test_wb_crossed_snoop();
+    line_addr_t a;
+    line_data_t value;
+    int unsigned done_before;
+    int unsigned beats_before;
+    int unsigned waited;
+    rate_store = 0;
+    a = pool_line(6, 2);
+    value = random_line();
+    install_line(a, 5, make_state(16, 1'b1, 1'b1, 1'b1), golden_of(a));
+    give_l1(a, L1_UNIQUE, 1'b1, value);
+    golden[a] = value;
+    wb_hold = 1'b1;
+    start_writeback(a);
+    done_before = probes_done;
+    ask_probe(PROBER_SNOOP0, a, 5, PROBE_DOWNGRADE, 1'b0);
+    waited = 0;
+    while (probes_done == done_before && waited < 200) begin
+      @(posedge clk_i);
+      waited++;
+    end
+    if (data_mem[set_of(a)][5] != value) fail("downgrade did not bring the dirty line");
+    wait_cycles(10);
+    beats_before = beat_writes_to(a);
+    wb_hold = 1'b0;
+    wait_quiet(300);
+    if (writebacks_dropped != 1) fail("writeback after the probe answer was not dropped");
+    if (beat_writes_to(a) != beats_before) fail("writeback after the probe answer was written");
+    if (tag_mem[set_of(a)][5].state.l1_present || tag_mem[set_of(a)][5].state.l1_unique) begin
+      fail("line still counts as held by the L1 after its dropped writeback");
+    end
+    if (data_mem[set_of(a)][5] != value) fail("line data changed");
+  endtask
+
+  // The same with an MSHR of the line. The L1 sends two read-uniques, the
+  // first hits and the L1 stores, the second misses and its MSHR invalidates
+  // the L1's copy first. The L1 has moved the line into its writeback buffer
+  // and answers from there, and its writeback comes after the answer. It is
+  // dropped, the MSHR is told that the L1 holds no copy, and nothing of it
+  // lands after the MSHR's grant: the L1 bits stay set for the granted copy.
+  task automatic test_wb_crossed_mshr();
+    line_addr_t a;
+    line_data_t value;
+    int unsigned done_before;
+    int unsigned beats_before;
+    int unsigned waited;
+    l1_line_t line;
+    rate_store = 0;
+    a = pool_line(7, 3);
+    install_line(a, 2, make_state(16, 1'b1, 1'b0, 1'b0), golden_of(a));
+    stall_probe = 100;
+    send_request(CORE_READ_UNIQUE, a);
+    send_request(CORE_READ_UNIQUE, a);
+    waited = 0;
+    while (l1_of(
+        a
+    ).state != L1_UNIQUE && waited < 200) begin
+      @(posedge clk_i);
+      waited++;
+    end
+    if (allocs != 1) fail("second read-unique did not go to an MSHR");
+
+    // The store, then the eviction into the writeback buffer
+    value = random_line();
+    line = l1_of(a);
+    line.data = value;
+    line.dirty = 1'b1;
+    l1[a] = line;
+    golden[a] = value;
+    wb_hold = 1'b1;
+    start_writeback(a);
+    done_before = probes_done;
+    stall_probe = 0;
+    waited = 0;
+    while (probes_done == done_before && waited < 200) begin
+      @(posedge clk_i);
+      waited++;
+    end
+    if (data_mem[set_of(a)][2] != value) fail("invalidate did not bring the dirty line");
+
+    // The writeback after the answer, while the MSHR still holds the line
+    wait_cycles(6);
+    beats_before = beat_writes_to(a);
+    wb_hold = 1'b0;
+    wait_quiet(500);
+    if (writebacks_dropped != 1) fail("writeback after the probe answer was not dropped");
+    if (mshr_clears != 1) fail("the MSHR was not told that the L1 holds no copy");
+    if (beat_writes_to(a) != beats_before) fail("writeback after the probe answer was written");
+    if (l1_of(a).state != L1_UNIQUE) fail("second read-unique not granted");
+  endtask
+
   // Beats that break the L1 rules: each raises ERR_L1_PROTOCOL once and is
   // taken. A broken writeback is discarded, a broken probe answer completes
   // its probe, and an answer with no probe waiting changes nothing.
@@ -2591,8 +2827,16 @@ module tb;
     if (errors_seen != seen_before + 1) begin
       fail($sformatf("%s: %0d error events, expected 1", what, errors_seen - seen_before));
     end else if (last_error.kinds != error_bit(ERR_L1_PROTOCOL) || last_error.addr != addr) begin
-      fail($sformatf("%s: error kinds %b at %h, expected %b at %h", what, last_error.kinds,
-                     last_error.addr, error_bit(ERR_L1_PROTOCOL), addr));
+      fail($sformatf(
+           "%s: error kinds %b at %h, expected %b at %h",
+           what,
+           last_error.kinds,
+           last_error.addr,
+           error_bit(
+               ERR_L1_PROTOCOL
+           ),
+           addr
+           ));
     end
   endtask
 
@@ -2761,8 +3005,11 @@ module tb;
     ask_probe(PROBER_SNOOP0, others[2], 3, PROBE_INVALIDATE, 1'b0);
     wait_cycles(150);
     if (probes_done != done_before + 3) begin
-      fail($sformatf("%0d of 3 probes of other lines done while a response of line %h was held",
-                     probes_done - done_before, held));
+      fail($sformatf(
+           "%0d of 3 probes of other lines done while a response of line %h was held",
+           probes_done - done_before,
+           held
+           ));
     end
     for (int i = 0; i < 3; i++) begin
       if (l1_of(others[i]).state != L1_INVALID) begin
@@ -2789,8 +3036,7 @@ module tb;
       held[i] = pool_line(i, 6);
       free_line[i] = pool_line(i + 2, 6);
       install_line(held[i], 4 + i, make_state(16, 1'b1, 1'b0, 1'b0), golden_of(held[i]));
-      install_line(free_line[i], 1 + i, make_state(16, 1'b1, 1'b1, 1'b0),
-                   golden_of(free_line[i]));
+      install_line(free_line[i], 1 + i, make_state(16, 1'b1, 1'b1, 1'b0), golden_of(free_line[i]));
       give_l1(free_line[i], L1_SHARED, 1'b0, golden_of(free_line[i]));
       passed_before[i] = dones_passed[prober[i]];
     end
@@ -2807,8 +3053,9 @@ module tb;
     end
     wait_cycles(150);
     if (probes_done != done_before + 2) begin
-      fail($sformatf("%0d of 2 probes of free lines done while responses were held",
-                     probes_done - done_before));
+      fail($sformatf(
+           "%0d of 2 probes of free lines done while responses were held", probes_done - done_before
+           ));
     end
     for (int i = 0; i < 2; i++) begin
       if (l1_of(free_line[i]).state != L1_INVALID) begin
@@ -2949,6 +3196,9 @@ module tb;
       "writeback": test_writeback();
       "wb_order": test_wb_order();
       "wb_after_collect": test_wb_after_collect();
+      "hit_after_wb": test_hit_after_wb();
+      "wb_crossed_snoop": test_wb_crossed_snoop();
+      "wb_crossed_mshr": test_wb_crossed_mshr();
       "probe_after_refill": test_probe_after_refill();
       "probe_after_hand_over": test_probe_after_hand_over();
       "probe_behind_queue": test_probe_behind_queue();

@@ -31,6 +31,10 @@ module tst_mshr_file_env #(
 
   stop_id_t stop_id;
   mshr_view_t [Entries-1:0] view;
+  // The core port reads these; this bench sends no clear
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [Entries-1:0] l1_unique;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic alloc_valid;
   mshr_alloc_t alloc;
   logic alloc_ready;
@@ -101,6 +105,8 @@ module tst_mshr_file_env #(
     .rst_ni            (rst_n),
     .stop_id_i         (stop_id),
     .view_o            (view),
+    .l1_unique_o       (l1_unique),
+    .l1_lost_i         ('0),
     .alloc_valid_i     (alloc_valid),
     .alloc_i           (alloc),
     .alloc_ready_o     (alloc_ready),
@@ -234,7 +240,7 @@ module tst_mshr_file_env #(
   // Line universe and the model
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    core_id_t id;
+    core_id_t       id;
     core_req_kind_e kind;
   } creq_t;
 
