@@ -159,8 +159,8 @@ address (PA[39:6]). Kinds are:
    * - ``CORE_UPGRADE``
      - a shared copy
      - one dataless beat with grant unique; two data beats with grant unique
-       when the L1-present bit was cleared before the answer (a probe
-       collected the copy)
+       when the line counts as not held by the L1 at the answer (a probe
+       collected the copy, or a writeback of the line was dropped)
 
 A response carries the request's ID. Each data response is two beats, beat 0
 (bytes 0 to 31 of the line) first, with ``last`` set on beat 1 only. A
@@ -211,10 +211,26 @@ Writebacks
 address and beat 1 has ``last`` set. The L1 must not issue a request on
 ``core_req`` for a line until the last beat of its writeback for that line
 has been accepted. The L2 orders every request accepted after that beat
-behind the writeback: the request sees the written data. A writeback for a
-line whose L1-present bit is already clear (a probe has collected it) is
-dropped without an error. The writeback channel never waits on ``core_req``
-or on a miss, so the L1 can always drain it.
+behind the writeback: the request sees the written data. The channel never
+waits on ``core_req`` or on a miss, so the L1 can always drain it.
+
+A writeback is written into the line unless the L1 has answered a probe of
+the line since it last accepted a response for the line. Such a writeback was
+still in the L1's writeback buffer when the L1 answered from there, so the
+answer already carried its data, and it is dropped without an error. The L1
+holds no copy after it. The L2 counts the line as not held by the L1 from the
+dropped writeback until its next response for the line, so it sends no probe
+for the line in between, and a ``CORE_UPGRADE`` answered in between carries
+data. The first beat of such a writeback must be accepted before the L1
+accepts another response for the line, and the L2 takes the beat while that
+response waits. A written writeback lands before any later response for its
+line, and a request accepted after its last beat is answered with its data.
+
+For example, the L1 holds a line unique and modified and moves it into its
+writeback buffer. A snoop's ``PROBE_DOWNGRADE`` arrives, and the L1 answers
+with ``had_copy`` and ``dirty`` and the line from the buffer. The writeback
+that follows is dropped, and the line counts as not held by the L1, although
+the downgrade would otherwise have left it a shared copy.
 
 Probes
 ------
@@ -242,9 +258,9 @@ needs line B still gets its probe of B answered, and the probe of A follows
 once the response of A is taken. Probes of one line are sent in the order the
 L2 decided them.
 
-After a probe the L1 copy is gone (invalidate) or shared (downgrade). A
-writeback that arrives after the answer to a probe of its line is dropped,
-because the answer already carried its data.
+After a probe the L1 copy is gone (invalidate) or shared (downgrade). An L1
+that answered from its writeback buffer holds no copy at all, and the
+writeback that follows the answer is dropped, as Writebacks describes.
 
 Ring
 ----

@@ -514,6 +514,18 @@ accepted writes and, for snoop reads, the probe beat forward described below.
 A snoop that needs data from a writeback still being accepted waits for the
 L1-present bit, which is cleared only after the data is in the array.
 
+The writeback unit looks a writeback up from its first beat. It writes the
+line only while the L1 holds it unique by our account, which the MSHR of the
+line keeps while one holds it and the tags keep otherwise. Any other writeback
+crossed a probe answer. It is dropped, and the L1 bits of its line are cleared
+in that MSHR or in the tags. An MSHR ignores the clear once it has answered
+the L1 again. A request of the line that reaches stage 3 after the beats are
+in the array takes over the writeback's last step: a hit sets dirty with its
+own L1-bit write, and an allocation starts with dirty set and no L1 copy. The
+request port takes no request in the cycle after a writeback's last beat, so
+a hit right after a writeback finds its beats in the array and keeps its 8
+cycles.
+
 A probe answer reaches its snoop engine before its data is in the array. The
 probe service gives a snoop engine its done pulse in the cycle after the
 handshake of the answer's last beat, and gives the MSHR file and the evict
@@ -525,8 +537,9 @@ that beat over the RAM's half. Because a snoop read wins its bank, the beat
 cannot be written in the cycle of the read. A snoop answer therefore never
 carries older data than the L1's dirty answer. A writeback of the line that is
 in the array but not yet in the tags is looked up in the cycle of the answer,
-which then counts as dirty, and an invalidation claims the writeback in that
-cycle.
+which then counts as dirty, and an invalidation or an MSHR's probe claims the
+writeback in that cycle. The MSHR takes the writeback's dirty bit into its own
+tag write and does not count such an answer as a copy the L1 kept.
 
 Local order, as the protocol chapter finally states it, adds three holds to
 the busy-line rule: the outbound queue injects nothing for a line that has a

@@ -882,6 +882,19 @@ reach from the ports.
      - Every broken L1 beat raises ``ERR_L1_PROTOCOL`` with its address. The
        bench also checks that a snoop's probe is done in the cycle after the
        L1's last beat and that its dirty data is in the array or forwarded.
+   * - ``core_port/hit_after_wb``
+     - A read of a line 1 to 7 cycles after the last beat of its writeback
+       hits with its first beat exactly 8 cycles after acceptance and returns
+       the written data, and the writeback completes once.
+   * - ``core_port/wb_crossed_snoop``
+     - The L1 answers a snoop's downgrade from its writeback buffer. The
+       writeback that follows is dropped, writes no beat, and leaves the line
+       with L1-present and L1-unique clear.
+   * - ``core_port/wb_crossed_mshr``
+     - The second of two read-uniques goes to an MSHR, whose invalidate the
+       L1 answers from its writeback buffer. The writeback that follows is
+       dropped, the MSHR is told once that the L1 holds no copy, and the L1
+       bits of the MSHR's later grant stay set.
    * - ``snoop_engine/overflow``, ``mshr_file/errors``, ``ring_stop`` directed
      - Each error kind of the unit, including two in one cycle, is raised
        with the table's outcome. Two in one cycle leave in one event with
