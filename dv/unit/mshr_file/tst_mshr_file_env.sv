@@ -33,7 +33,7 @@ module tst_mshr_file_env #(
   mshr_view_t [Entries-1:0] view;
   // The core port reads these; this bench sends no clear
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [Entries-1:0] l1_unique;
+  logic [Entries-1:0] entry_l1_unique;
   /* verilator lint_on UNUSEDSIGNAL */
   logic alloc_valid;
   mshr_alloc_t alloc;
@@ -105,7 +105,7 @@ module tst_mshr_file_env #(
     .rst_ni            (rst_n),
     .stop_id_i         (stop_id),
     .view_o            (view),
-    .l1_unique_o       (l1_unique),
+    .l1_unique_o       (entry_l1_unique),
     .l1_lost_i         ('0),
     .alloc_valid_i     (alloc_valid),
     .alloc_i           (alloc),
