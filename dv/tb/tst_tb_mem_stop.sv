@@ -162,6 +162,7 @@ module tst_tb_mem_stop #(
       first_cycle_q <= 1'b0;
       for (int unsigned ring = 0; ring < Rings; ring++) begin
         ring_req_t req_in;
+        ring_req_t req_out;
         ring_tok_t tok_in;
         ring_tok_t tok_out;
         ring_data_t data_in;
@@ -176,9 +177,21 @@ module tst_tb_mem_stop #(
         tok_in  = ring_tok_i[ring];
         data_in = ring_data_i[ring];
 
-        // Requests pass on and are snooped
-        if (req_in.valid && our_line(ring, req_in.addr)) snoop(ring, req_in);
-        ring_req_o[ring] <= req_in;
+        // Requests pass on and are snooped, and the request load refills its slots
+        if (req_in.valid && our_line(ring, req_in.addr) &&
+            stop_kind(32'(req_in.source)) != STOP_MEM) begin
+          snoop(ring, req_in);
+        end
+        req_out = req_in;
+        if (req_in.valid && req_in.source == stop_id_i) req_out.valid = 1'b0;
+        if (req_filler_on && (aligned_q[ring] || req_in.mark) && !req_out.valid &&
+            !req_in.want) begin
+          req_out.valid  = 1'b1;
+          req_out.addr   = req_filler_line[ring];
+          req_out.kind   = REQ_GETS;
+          req_out.source = stop_id_i;
+        end
+        ring_req_o[ring] <= req_out;
 
         // Slot numbering from the marked slot
         slot = data_in.mark ? 0 : (slot_q[ring] + 1) % NumStops;

@@ -269,6 +269,13 @@ package tst_tb_pkg;
   // back the next stops' injections for as long as a test needs, or -1
   int hold_stop = -1;
 
+  // Request load: while req_filler_on is set, each memory stop fills every free
+  // request slot whose want bit is clear with a read of req_filler_line, and
+  // removes its own requests when they come back, so nearly every slot carries
+  // a request
+  bit req_filler_on;
+  line_addr_t req_filler_line[2];
+
   // Beats a test adds on one L1's writeback and probe-answer channels, each
   // held until accepted. Answer beats go at the point l1_extra_answer_slot
   // names, and l1_extra_answer_line notes the line of the probe they went with.
