@@ -433,6 +433,14 @@ One agent (``dv/top/one_agent``)
      - 1,500 random loads, stores and evictions over lines that crowd two sets,
        with 25% backpressure on every L1 channel, on fixed seeds.
      - Every check above holds and the system drains.
+   * - ``apb_after_reset``
+     - Reset is released 2, 5 or 8 time units after a rising edge, and the
+       test drives an APB access with its setup phase in cycle 0 to 3 after
+       the release (cycle 0 ends at the first rising edge after it): a read
+       of ``ID``, and in cycles 0 to 2 a write of ``ERR_MASK`` and a read of
+       it after another reset. Also in both small four-agent directories.
+     - ``ID`` reads 0x74324C01 and no access sets ``apb_pslverr_o``, the
+       written mask reads back, and ``ERR_MASK`` reads 0 after reset.
 
 Four agents (``dv/top/four_agents``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -762,6 +770,44 @@ Four agents (``dv/top/four_agents``)
      - Stop 0's GETS leaves at most 2N cycles after the last data answer of
        its group that left before it (protocol chapter, Local order), and at
        least one round holds it behind an answer. The wait is printed.
+   * - ``victim_turn_round``
+     - Stop 1 holds a line whole, and memory stop 5 fills every data slot
+       into stops 0 and 1 while a ninth load of the set evicts it, so its
+       return with P waits. Stop 4 reads and stop 3 writes the line 0 to 4
+       cycles later, and the slots are released once both requests have
+       passed stop 1. Home at stop 2 and at stop 5. Also in
+       ``four_agents_one_ring_no_exclusive``.
+     - The victim leaves with P and 16 tokens, dest and fdest 4, both
+       requests complete within 1,500 cycles, and stop 3 ends the writer
+       with all 16 tokens.
+   * - ``return_meets_victim``
+     - Stop 3 holds P and 15 tokens, stop 1 the last token, each with the line
+       oldest in a full set. Ninth loads evict the line at both stops, so
+       stop 1's return reaches stop 3 as it hands the line to a victim entry.
+       Stop 3 loads 12 to 4 cycles after stop 1, or 14 cycles after it with
+       the request subring full until 0 to 20 cycles after stop 3's load, so
+       the return's lookup waits. Odd rounds give stop 3 an L1 copy, and
+       stop 4 reads the line 6 cycles after the later load. Also in
+       ``four_agents_one_ring_no_exclusive``.
+     - Every request completes within 1,500 cycles, stop 3 keeps no token,
+       and a later write from stop 4 gathers all 16.
+   * - ``return_under_load``
+     - Stop 1 holds P and 15 tokens with no L1 copy, stop 0 one token. Both
+       memory stops keep the request subring full, and stop 3 writes the line
+       while memory stop 5 holds stop 1's data answer back for 28 to 60
+       cycles, so stop 0's token reaches stop 3 first and goes on as a
+       return. Also in ``four_agents_one_ring_no_exclusive``.
+     - The write completes within 400 cycles while the load goes on, at all
+       9 offsets. The empty request slots each agent saw are printed.
+   * - ``returns_counter``
+     - Stop 3 holds P and 15 tokens, and stop 1 evicts its one token, which
+       stop 3 takes into its return buffer and absorbs, three times. Also in
+       ``four_agents_one_ring_no_exclusive``.
+     - Counter 6 of stop 3 advances by exactly the returns the ring monitor
+       saw it take (1 each time), and stop 3 ends with all 16 tokens.
+   * - ``apb_after_reset``
+     - As in ``one_agent``.
+     - As in ``one_agent``.
 
 Every error test checks ``ERR_STATUS`` at the recording stop and at no other,
 ``ERR_CAPTURE``, ``ERR_ADDR_LO`` and ``ERR_ADDR_HI``, ``irq_o`` under
