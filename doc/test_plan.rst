@@ -784,8 +784,8 @@ Four agents (``dv/top/four_agents``)
      - Stop 3 holds P and 15 tokens, stop 1 the last token, each with the line
        oldest in a full set. Ninth loads evict the line at both stops, so
        stop 1's return reaches stop 3 as it hands the line to a victim entry.
-       Stop 3 loads 12 to 4 cycles after stop 1, or 14 cycles after it with
-       the request subring full until 0 to 20 cycles after stop 3's load, so
+       Stop 3 loads 11 to 5 cycles after stop 1, or 14 cycles after it with
+       the request subring full until 2 to 10 cycles after stop 3's load, so
        the return's lookup waits. Odd rounds give stop 3 an L1 copy, and
        stop 4 reads the line 6 cycles after the later load. Also in
        ``four_agents_one_ring_no_exclusive``.

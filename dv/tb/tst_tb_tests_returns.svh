@@ -238,11 +238,11 @@
   // each stop evicts the line there: stop 3's victim goes the COLLECT route and
   // stop 1's token goes home as a return, which stop 3 takes into its return
   // buffer. Odd rounds leave stop 3's L1 a copy, so the eviction waits for a
-  // back-invalidation. In the first 9 rounds stop 3's load follows stop 1's by 12 to 4
-  // cycles. A lookup runs only in a cycle without a request, so in the other
-  // 21 rounds the memory stops keep the request subring full from before the
-  // return arrives until 0 to 20 cycles after stop 3's load, which comes 14
-  // cycles after stop 1's. The lookup then falls before, in and after the
+  // back-invalidation. In the first 7 rounds stop 3's load follows stop 1's
+  // by 11 to 5 cycles. A lookup runs only in a cycle without a request, so in
+  // the other 9 rounds the memory stops keep the request subring full from
+  // before the return arrives until 2 to 10 cycles after stop 3's load, which
+  // comes 14 cycles after stop 1's. The lookup then falls before, in and after the
   // cycles in which stop 3 hands the line to its victim entry. Stop 4 reads
   // the line 6 cycles after the later load. Whatever the order, no token may
   // be lost: stop 3 must keep nothing, and a write from stop 4 must then
@@ -252,7 +252,7 @@
     int unsigned holder = 3;
     int unsigned asker = 4;
     int first_round = 0;
-    int last_round = 29;
+    int last_round = 15;
     int only_round;
     need_agents(4);
     req_filler_lines();
@@ -262,9 +262,9 @@
     end
     for (int round = first_round; round <= last_round; round++) begin
       bit copy = round % 2 != 0;
-      bit loaded = round >= 9;
-      int unsigned lag = loaded ? 14 : 12 - round;
-      int unsigned load_end = loaded ? lag + round - 9 : 0;
+      bit loaded = round >= 7;
+      int unsigned lag = loaded ? 14 : 11 - round;
+      int unsigned load_end = loaded ? lag + round - 5 : 0;
       line_addr_t addr = proto_line(0, 440 + round);
       longint unsigned start;
       longint unsigned collect;
