@@ -13,13 +13,16 @@ MODELS := ring_order snoop_pipeline
 # from their own start state with their actions only, the other message-level
 # cases from memory with no action limit. The same review cases with every
 # rule on must pass. Case 4 needs four agents when the hand-on keeps two
-# tokens, so with three it runs with a hand-on that keeps P alone.
+# tokens, so with three it runs with a hand-on that keeps P alone. Case 7
+# runs with four agents.
+FOUR_AGENTS := AGENTS=4 STOPS=5 MEM=4 MASKS=16 TOKENS=5
 CASES := two_stores p_return_buffered delayed_hand_on few_token_reader \
   writer_takes_tokens merge_token_message request_before_data \
-  take_in_inject_cycle \
+  take_in_inject_cycle handon_store_pending copy_with_write_record \
+  victim_turned_round \
   snoop_bypass hold_injection
 FIXED := two_stores_fixed p_return_buffered_fixed delayed_hand_on_fixed \
-  few_token_reader_fixed take_in_inject_cycle_fixed
+  few_token_reader_fixed take_in_inject_cycle_fixed handon_store_pending_fixed
 
 two_stores := ring_order SCENARIO=2 FIX_A1=false
 p_return_buffered := ring_order SCENARIO=3 FIX_A2=false
@@ -29,6 +32,9 @@ writer_takes_tokens := ring_order OPS=0 STARTS=1 FIX_WRITER_TAKES_P=false
 merge_token_message := ring_order OPS=0 STARTS=1 FIX_MERGE_DATA_ONLY=false
 request_before_data := ring_order OPS=0 STARTS=1 FIX_REQ_BEHIND_DATA=false
 take_in_inject_cycle := ring_order SCENARIO=6 FIX_INJECT_TAKE=false
+handon_store_pending := ring_order $(FOUR_AGENTS) SCENARIO=7 FIX_HANDON_SPEND=false
+copy_with_write_record := ring_order $(FOUR_AGENTS) SCENARIO=7 FIX_COPY_RECORDED=false
+victim_turned_round := ring_order OPS=0 STARTS=1 FIX_TURN_PRIO=false
 snoop_bypass := snoop_pipeline FIX_BYPASS=false
 hold_injection := snoop_pipeline FIX_HOLD_INJECT=false
 two_stores_fixed := ring_order SCENARIO=2
@@ -36,6 +42,7 @@ p_return_buffered_fixed := ring_order SCENARIO=3
 delayed_hand_on_fixed := ring_order SCENARIO=4 HANDON_KEEP=1
 few_token_reader_fixed := ring_order SCENARIO=5
 take_in_inject_cycle_fixed := ring_order SCENARIO=6
+handon_store_pending_fixed := ring_order $(FOUR_AGENTS) SCENARIO=7
 
 # sed expressions that set each NAME=VALUE constant of a case
 setting = -e 's/^\(  $(word 1,$(subst =, ,$(1))) :\).*/\1 $(word 2,$(subst =, ,$(1)));/'

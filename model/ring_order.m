@@ -15,8 +15,9 @@ const
   QDEPTH : 4;
   MASKS : 8;
 
-  -- 0 is the full model; 2 to 5 replay the cases of the second review and
+  -- 0 is the full model; 2 to 5 replay the cases of the second review,
   -- 6 a victim that passes a stop in the cycle the stop sends its request
+  -- and 7 a writer that passes a queued reads-only hand-on (four agents)
   SCENARIO : 0;
 
   -- agent actions in one run of the full model, 0 for no limit, and the
@@ -38,6 +39,9 @@ const
   FIX_REQ_BEHIND_DATA : true;
   FIX_WRITER_TAKES_P : true;
   FIX_MERGE_DATA_ONLY : true;
+  FIX_HANDON_SPEND : true;
+  FIX_TURN_PRIO : true;
+  FIX_COPY_RECORDED : true;
 
 type
   stop_t : 0..STOPS-1;
@@ -147,7 +151,7 @@ var
   x : mask_t;
 begin
   x := m;
-  for j : 1..2 do
+  for j : 1..AGENTS-1 do
     if j <= i then
       x := x / 2;
     end;
@@ -303,15 +307,14 @@ begin
   mshr[a].spend := false;
 end;
 
--- Take rule 4: merge dest, fdest and store-pending of a whole message
+-- Take rule 4: merge dest, fdest and store-pending of a whole message; a
+-- dest or fdest naming the memory stop is no requestor
 procedure merge_record(a : agent_t; m : msg_t);
 begin
-  if m.dest != MEM then
-    add_record(a, m.dest, false);
-    add_record(a, m.fdest, false);
-    if m.spend & mshr[a].recorded then
-      mshr[a].spend := true;
-    end;
+  add_record(a, m.dest, false);
+  add_record(a, m.fdest, false);
+  if m.spend & mshr[a].recorded then
+    mshr[a].spend := true;
   end;
 end;
 
@@ -365,22 +368,39 @@ begin
   end;
 end;
 
--- A queued P-carrying message collects the requests that pass its sender
+-- A queued P-carrying answer collects the requests that pass its sender, and
+-- a reads-only hand-on the readers when there is none. A writer marks every
+-- queued hand-on store-pending. Victims and returns with P are not answers
+-- until they are turned round.
 function extend_queued(p : stop_t; s : stop_t; k : kind_t) : boolean;
 var
   done : boolean;
 begin
   done := false;
   for i : qidx_t do
+    if FIX_HANDON_SPEND & k != GETS & i < queue[p].n then
+      if queue[p].e[i].cls = HANDON then
+        cover "a writer marks a queued hand-on store-pending" true;
+        queue[p].e[i].msg.spend := true;
+      end;
+    end;
+  end;
+  for i : qidx_t do
     if !done & i < queue[p].n then
-      if FIX_A1 & queue[p].e[i].msg.prio & queue[p].e[i].cls != HOME then
+      if FIX_A1 & queue[p].e[i].msg.prio &
+         (queue[p].e[i].cls != HOME | !FIX_TURN_PRIO) then
         cover "a queued P message is extended" true;
         queue[p].e[i].msg.fdest := further(p, queue[p].e[i].msg.fdest, s);
         if k != GETS then
           queue[p].e[i].msg.spend := true;
         end;
         done := true;
-      elsif FIX_A3 & k = GETS & queue[p].e[i].cls = HANDON then
+      end;
+    end;
+  end;
+  for i : qidx_t do
+    if !done & i < queue[p].n then
+      if FIX_A3 & k = GETS & queue[p].e[i].cls = HANDON then
         cover "a queued hand-on is extended" true;
         queue[p].e[i].msg.fdest := further(p, queue[p].e[i].msg.fdest, s);
         queue[p].e[i].msg.dest := queue[p].e[i].msg.fdest;
@@ -488,8 +508,9 @@ begin
       whole := !FIX_WRITER_TAKES_P | m.prio;
     elsif s = DATA & (m.prio | (m.dest = a & m.fdest = a)) then
       whole := true;
-    elsif s = DATA & m.count >= 2 & !m.spend & mshr[a].back & !mshr[a].data &
-          m.dest != MEM then
+    elsif s = DATA & m.count >= 2 & mshr[a].back & !mshr[a].data &
+          m.dest != MEM &
+          (!m.spend | (FIX_COPY_RECORDED & mshr[a].recorded & mshr[a].spend)) then
       copy := true;
     end;
   end;
@@ -800,6 +821,8 @@ begin
     return !used[a] & ((a = 0 & x = EVICT) | (a != 0 & x = LOAD));
   case 6:
     return !used[a] & ((a = 1 & x = EVICT) | (a = 2 & x = LOAD));
+  case 7:
+    return !used[a] & ((a = 1 & x = STORE) | (a != 1 & x = LOAD));
   else
     return false;
   end;
@@ -1019,7 +1042,7 @@ ruleset start : 0..STARTS-1 do
 
     -- scenario start: agent 0 or 1 owns the line, or agent 0 holds P and
     -- one more token while a queued return carries the other two
-    if SCENARIO >= 2 & SCENARIO != 4 then
+    if SCENARIO >= 2 & SCENARIO != 4 & SCENARIO != 7 then
       memall := false;
       memcurrent := false;
       give((SCENARIO = 3 | SCENARIO = 6) ? 1 : 0, SCENARIO = 5 ? 2 : TOKENS,
