@@ -146,11 +146,15 @@ module tst_mshr_merge #(
     return ring_distance(ring, self, stop) != '0;
   endfunction
 
-  // Only a whole data message brings requestors; a return names the memory stop as dest
-  // and fdest, and the memory stop is no requestor
+  // Only a whole data message brings requestors, and a dest or fdest naming the
+  // home stop is none
   logic data_requestors;
+  logic data_dest;
+  logic data_fdest;
 
-  assign data_requestors = data_whole && outstanding_i && take_data.dest != home_i;
+  assign data_requestors = data_whole && outstanding_i;
+  assign data_dest       = data_requestors && take_data.dest != home_i;
+  assign data_fdest      = data_requestors && take_data.fdest != home_i;
 
   // A take arrives a cycle after its message, together with the records of
   // requests that were in stage 0 beside it. Those were made in the cycle P was
@@ -159,9 +163,13 @@ module tst_mshr_merge #(
     // On taking P, earlier records are dropped and only the message's requestors count
     fdest_o = prio_gained ? stop_id_i : rec_fdest_i;
     store_o = prio_gained ? 1'b0 : rec_store_i;
-    if (data_requestors) begin
+    if (data_dest) begin
       fdest_o = further(ring_i, stop_id_i, fdest_o, take_data.dest);
+    end
+    if (data_fdest) begin
       fdest_o = further(ring_i, stop_id_i, fdest_o, take_data.fdest);
+    end
+    if (data_requestors) begin
       store_o = store_o || (take_data.store_pending && beyond(ring_i, stop_id_i, fdest_o));
     end
     if (record.valid && outstanding_i) begin

@@ -1613,12 +1613,12 @@ module tst_mshr_file_env #(
     end
   endtask
 
-  // Only whole data messages bring requestors, and a return (dest at the memory
-  // stop) brings none
+  // Only whole data messages bring requestors, and a dest or fdest at the
+  // memory stop names none
   task automatic merge_fields(int l, mshr_take_t t);
-    if (t.copy || !t.has_data || t.dest == line_home(CFG, l_addr[l])) return;
-    e_fdest[l] = further(l, e_fdest[l], t.dest);
-    e_fdest[l] = further(l, e_fdest[l], t.fdest);
+    if (t.copy || !t.has_data) return;
+    if (t.dest != line_home(CFG, l_addr[l])) e_fdest[l] = further(l, e_fdest[l], t.dest);
+    if (t.fdest != line_home(CFG, l_addr[l])) e_fdest[l] = further(l, e_fdest[l], t.fdest);
     if (t.store_pending && e_fdest[l] != stop_id) e_store[l] = 1'b1;
   endtask
 

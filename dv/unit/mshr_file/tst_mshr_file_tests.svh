@@ -324,6 +324,21 @@ task automatic test_getm();
   expect_tag(l, 0, 1'b1);
   hold_rsp = 1'b0;
   wait_gone(l);
+
+  // A P message whose dest names the home stop but whose fdest names a writer
+  // further on: only the dest is ignored, so everything goes on to that writer
+  l = 9;
+  x = stop_at(l, 4);
+  do_alloc(l, CORE_READ_UNIQUE, id);
+  wait_out(l);
+  expect_rsp(l, id, GRANT_UNIQUE, 1'b1);
+  expect_push(l, 16, 1'b1, x, 1'b1);
+  expect_tag(l, 0, 1'b1);
+  sc_data_line[l_ring[l]] = l;
+  sc_data[l_ring[l]] = make_take(l, 16, 1'b1, w_dirty[l], 1'b1, 1'b0, line_home(CFG, l_addr[l]), x,
+                                 1'b1);
+  one_cycle();
+  wait_gone(l);
   run_cycles(20);
 endtask
 
