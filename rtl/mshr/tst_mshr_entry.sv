@@ -648,6 +648,8 @@ module tst_mshr_entry #(
     view_d.take_all = (outstanding_d || phase_d == PHASE_INJECT) && !frozen && prio_d;
     view_d.take_prio = (outstanding_d || phase_d == PHASE_INJECT) && !frozen && !prio_d;
     view_d.take_copy = view_d.take_prio && gets_d && back_d && !(buf_valid_d || arr_valid_d);
+    // a reader that recorded a store may also copy from a store-pending message
+    view_d.store_recorded = rec_store_d;
     view_d.mergeable = phase_d inside {PHASE_INJECT, PHASE_COLLECT, PHASE_RESPOND} &&
         kind_d != REQ_COLLECT && 32'(accepted_d) < Merges;
     view_d.full = phase_d != PHASE_IDLE && kind_d != REQ_COLLECT && 32'(accepted_d) >= Merges;

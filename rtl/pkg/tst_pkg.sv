@@ -320,6 +320,7 @@ package tst_pkg;
     logic           take_all;
     logic           take_prio;
     logic           take_copy;
+    logic           store_recorded;
     logic           mergeable;
     logic           full;
   } mshr_view_t;

@@ -42,6 +42,7 @@ module tst_ring_take #(
   logic                             sel_take_all;
   logic                             sel_take_prio;
   logic                             sel_take_copy;
+  logic                             sel_store;
   logic                             sel_gets;
   tst_pkg::mshr_idx_t               sel_idx;
   tst_pkg::stop_id_t                home;
@@ -88,34 +89,41 @@ module tst_ring_take #(
     logic out_all;
     logic out_prio;
     logic out_copy;
+    logic out_store;
     logic out_gets;
     logic line_all;
     logic line_prio;
     logic line_copy;
+    logic line_store;
     logic line_gets;
     out_all   = 1'b0;
     out_prio  = 1'b0;
     out_copy  = 1'b0;
+    out_store = 1'b0;
     out_gets  = 1'b0;
     line_all  = 1'b0;
     line_prio = 1'b0;
     line_copy = 1'b0;
+    line_store = 1'b0;
     line_gets = 1'b0;
     sel_idx   = '0;
     for (int unsigned e = 0; e < Entries; e++) begin
       out_all   = out_all | (out_hit[e] & mshr_view_i[e].take_all);
       out_prio  = out_prio | (out_hit[e] & mshr_view_i[e].take_prio);
       out_copy  = out_copy | (out_hit[e] & mshr_view_i[e].take_copy);
+      out_store = out_store | (out_hit[e] & mshr_view_i[e].store_recorded);
       out_gets  = out_gets | (out_hit[e] & (mshr_view_i[e].kind == tst_pkg::REQ_GETS));
       line_all  = line_all | (line_hit[e] & mshr_view_i[e].take_all);
       line_prio = line_prio | (line_hit[e] & mshr_view_i[e].take_prio);
       line_copy = line_copy | (line_hit[e] & mshr_view_i[e].take_copy);
+      line_store = line_store | (line_hit[e] & mshr_view_i[e].store_recorded);
       line_gets = line_gets | (line_hit[e] & (mshr_view_i[e].kind == tst_pkg::REQ_GETS));
       sel_idx   = sel_idx | ({tst_pkg::MshrIdxBits{hit[e]}} & tst_pkg::mshr_idx_t'(e));
     end
     sel_take_all  = injecting ? line_all : out_all;
     sel_take_prio = injecting ? line_prio : out_prio;
     sel_take_copy = injecting ? line_copy : out_copy;
+    sel_store     = injecting ? line_store : out_store;
     sel_gets      = injecting ? line_gets : out_gets;
   end
 
@@ -138,9 +146,12 @@ module tst_ring_take #(
   // names the home memory stop, since no agent sends such a message
   assign prio_return = live && !malformed && !whole && at_stop && msg_i.prio;
 
-  // A reader never copies from a return; the protocol model rules it out
+  // A reader never copies from a return; the protocol model rules it out. It
+  // copies from a store-pending message only once it has recorded a store
+  // itself, because it then passes the token on to the writer.
   assign copy = DATA && !malformed && !whole && !prio_return && hit_any && sel_take_copy
-                && !is_return && (msg_i.tokens >= CopyMinimum) && !msg_i.store_pending;
+                && !is_return && (msg_i.tokens >= CopyMinimum)
+                && (!msg_i.store_pending || sel_store);
 
   assign take_o = whole;
   assign copy_o = copy;

@@ -1228,6 +1228,10 @@ module tst_mshr_file_env #(
              exp_copy
              ));
       end
+      // a reader that recorded a store may copy from a store-pending message
+      if (!held_note && e_out[l] && v.store_recorded != e_store[l]) begin
+        fail($sformatf("line %0d: store recorded %b, model %b", l, v.store_recorded, e_store[l]));
+      end
       if (e_kind[l] == K_COLLECT || e_accepted[l] >= Merges) begin
         if (v.mergeable) fail($sformatf("line %0d: mergeable past its limit", l));
       end else if (!e_complete[l] && !v.mergeable) begin

@@ -434,8 +434,8 @@ module ring_bench #(
       v.error_kind = ERR_PRIO_RETURN;
       return v;
     end
-    if (match >= 0 && is_data && seen_view[s][match].take_copy && m.tokens >= 2 && !m.store_pending
-        && m.dest != home) begin
+    if (match >= 0 && is_data && seen_view[s][match].take_copy && m.tokens >= 2
+        && (!m.store_pending || seen_view[s][match].store_recorded) && m.dest != home) begin
       v.kind = GO_COPY;
       v.idx = match;
       v.after.tokens = m.tokens - 1;
@@ -727,6 +727,16 @@ module ring_bench #(
       end
     end
     if (vd.kind == GO_COPY) hit("data copy");
+    if (vd.kind == GO_COPY && di.store_pending) hit("store-pending copy after a recorded store");
+    if (vd.kind == GO_PASS && di.valid && act && !vd.return_candidate && !vd.made_return
+        && di.tokens >= 2 && di.store_pending && !di.prio) begin
+      for (int e = 0; e < entries; e++) begin
+        if (seen_view[s][e].valid && seen_view[s][e].outstanding && seen_view[s][e].addr == di.addr
+            && seen_view[s][e].take_copy && !seen_view[s][e].take_all
+            && !seen_view[s][e].store_recorded)
+          hit("no store-pending copy without a recorded store");
+      end
+    end
     if (vd.kind == GO_PASS && di.valid && act && vd.return_candidate
         && di.tokens >= 2 && !di.store_pending) begin
       for (int e = 0; e < entries; e++) begin
@@ -1123,6 +1133,7 @@ module ring_bench #(
       5, 6: begin
         v.take_prio = 1'b1;
         v.take_copy = v.kind == REQ_GETS && v.outstanding;
+        v.store_recorded = chance(50);
       end
       default: ;
     endcase
@@ -2171,6 +2182,8 @@ module ring_bench #(
               "skipped a wanted slot",
               "mark placed",
               "no copy from a return",
+              "store-pending copy after a recorded store",
+              "no store-pending copy without a recorded store",
               "reader takes own answer",
               "writer leaves answer without P",
               "take in injection cycle"
