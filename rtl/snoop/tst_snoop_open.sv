@@ -1,9 +1,9 @@
 // Queued messages that a passing request still changes instead of getting an
-// answer of its own: messages with P, reads-only hand-ons, and victim messages
-// and returns that a writer turns round to itself. An entry is allocated when
-// its message is pushed and freed when the message is injected. A hand-on
-// stops taking readers once a later message for its line is queued. The table
-// has an entry for every message of this kind that can be queued at once, so a
+// answer of its own: answers with P, reads-only hand-ons, and victim messages
+// and returns that a request turns round to itself. An entry is allocated when
+// its message is pushed and freed when the message is injected. A victim or
+// return with P becomes an answer once it is turned round. The table has an
+// entry for every message of this kind that can be queued at once, so a
 // passing request always finds the message it extends.
 module tst_snoop_open #(
   parameter  tst_pkg::tst_cfg_t CFG          = tst_pkg::TstCfgDefault,
@@ -43,7 +43,6 @@ module tst_snoop_open #(
   open_entry_t [Entries-1:0] entry_q;
   logic        [  IdxBits:0] free_count_q;
 
-  logic        [Entries-1:0] same_line;
   logic        [Entries-1:0] further;
   open_kind_e                push_kind;
 
@@ -80,17 +79,21 @@ module tst_snoop_open #(
   // Furthest of the two by ring distance from this stop
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      same_line[i] = entry_q[i].valid && (entry_q[i].addr == push_i.desc.addr);
       further[i] = tst_pkg::ring_distance(RingDir, stop_id_i, merge_i.source) >
-        tst_pkg::ring_distance(RingDir, stop_id_i, entry_q[i].fdest);
+          tst_pkg::ring_distance(RingDir, stop_id_i, entry_q[i].fdest);
     end
   end
 
+  // Victims and returns name the home stop until they are turned round
+  logic push_home;
+
+  assign push_home = push_i.desc.dest == tst_pkg::line_home(CFG, push_i.desc.addr);
+
   always_comb begin
-    if (push_i.desc.prio) begin
+    if (push_i.turn || push_home) begin
+      push_kind = push_i.desc.prio ? OPEN_TURN_PRIO : OPEN_TURN;
+    end else if (push_i.desc.prio) begin
       push_kind = OPEN_PRIO;
-    end else if (push_i.turn) begin
-      push_kind = OPEN_TURN;
     end else begin
       push_kind = OPEN_HAND_ON;
     end
@@ -114,10 +117,20 @@ module tst_snoop_open #(
               end
             end
             OPEN_HAND_ON: begin
-              entry_q[i].dest <= further[i] ? merge_i.source : entry_q[i].fdest;
-              if (further[i]) begin
-                entry_q[i].fdest <= merge_i.source;
+              if (merge_i.write) begin
+                entry_q[i].store_pending <= 1'b1;
+              end else begin
+                entry_q[i].dest <= further[i] ? merge_i.source : entry_q[i].fdest;
+                if (further[i]) begin
+                  entry_q[i].fdest <= merge_i.source;
+                end
               end
+            end
+            OPEN_TURN_PRIO: begin
+              entry_q[i].kind          <= OPEN_PRIO;
+              entry_q[i].dest          <= merge_i.source;
+              entry_q[i].fdest         <= merge_i.source;
+              entry_q[i].store_pending <= merge_i.write;
             end
             default: begin
               entry_q[i].dest          <= merge_i.source;
@@ -126,11 +139,6 @@ module tst_snoop_open #(
               entry_q[i].open          <= 1'b0;
             end
           endcase
-        end
-
-        // A later message for the line closes its hand-on
-        if (push_valid_i && same_line[i] && entry_q[i].kind == OPEN_HAND_ON) begin
-          entry_q[i].open <= 1'b0;
         end
       end
 
@@ -157,13 +165,15 @@ module tst_snoop_open #(
   assign entries_o = entry_q;
 
 `ifndef SYNTHESIS
+  logic [Entries-1:0] same_line;
   logic [Entries-1:0] prio_same_line;
   logic [Entries-1:0] valid_open;
   logic [Entries-1:0] valid_open_or_closed;
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
+      same_line[i]            = entry_q[i].valid && (entry_q[i].addr == push_i.desc.addr);
       valid_open_or_closed[i] = entry_q[i].valid;
-      prio_same_line[i]       = same_line[i] && (entry_q[i].kind == OPEN_PRIO);
+      prio_same_line[i]       = same_line[i] && (entry_q[i].kind inside {OPEN_PRIO, OPEN_TURN_PRIO});
       valid_open[i]           = entry_q[i].valid && entry_q[i].open;
     end
   end

@@ -69,6 +69,7 @@ module tst_snoop_pipe #(
   import tst_snoop_pkg::OPEN_PRIO;
   import tst_snoop_pkg::OPEN_HAND_ON;
   import tst_snoop_pkg::OPEN_TURN;
+  import tst_snoop_pkg::OPEN_TURN_PRIO;
 
   localparam int unsigned Ways = CFG.WAYS;
   localparam int unsigned Mshrs = CFG.MSHRS;
@@ -267,6 +268,7 @@ module tst_snoop_pipe #(
   logic [OpenEntries-1:0] prio_hit;
   logic [OpenEntries-1:0] hand_on_hit;
   logic [OpenEntries-1:0] turn_hit;
+  logic [OpenEntries-1:0] turn_prio_hit;
 
   always_comb begin
     for (int i = 0; i < OpenEntries; i++) begin
@@ -275,6 +277,7 @@ module tst_snoop_pipe #(
       prio_hit[i] = open_live[i] && (open_entries_i[i].kind == OPEN_PRIO);
       hand_on_hit[i] = open_live[i] && (open_entries_i[i].kind == OPEN_HAND_ON);
       turn_hit[i] = open_live[i] && (open_entries_i[i].kind == OPEN_TURN);
+      turn_prio_hit[i] = open_live[i] && (open_entries_i[i].kind == OPEN_TURN_PRIO);
     end
   end
 
@@ -478,13 +481,17 @@ module tst_snoop_pipe #(
     victim_claim_o.valid = from_victim;
     victim_claim_o.idx = victim_idx;
 
+    // A writer also marks the queued hand-on store-pending, whatever answers it
     open_merge_mask_o = '0;
     if (joins_prio) begin
       open_merge_mask_o = prio_hit;
     end else if (joins_hand_on) begin
       open_merge_mask_o = hand_on_hit;
-    end else if (answers && is_write) begin
-      open_merge_mask_o = turn_hit;
+    end else if (answers) begin
+      open_merge_mask_o = is_write ? (turn_hit | turn_prio_hit) : turn_prio_hit;
+    end
+    if (is_req && is_write) begin
+      open_merge_mask_o = open_merge_mask_o | hand_on_hit;
     end
     open_merge_o.source = s1_source;
     open_merge_o.write = is_write;

@@ -46,9 +46,10 @@ package tst_snoop_pkg;
 
   // How a passing request changes a queued message of its line
   typedef enum logic [1:0] {
-    OPEN_PRIO    = 2'd0,  // fdest goes further, a writer sets store-pending
-    OPEN_HAND_ON = 2'd1,  // a reader moves dest and fdest further
-    OPEN_TURN    = 2'd2   // a writer turns a victim message or a return to itself
+    OPEN_PRIO      = 2'd0,  // fdest goes further, a writer sets store-pending
+    OPEN_HAND_ON   = 2'd1,  // a reader moves dest and fdest further, a writer sets store-pending
+    OPEN_TURN      = 2'd2,  // a writer turns a victim message or a return to itself
+    OPEN_TURN_PRIO = 2'd3   // any request turns a victim or return with P, which then answers it
   } open_kind_e;
 
   typedef struct packed {

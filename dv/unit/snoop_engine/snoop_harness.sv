@@ -31,6 +31,7 @@ module snoop_harness #(
   localparam int TestRandom = 7;
   localparam int TestOpenBurst = 8;
   localparam int TestOverflow = 9;
+  localparam int TestQueued = 10;
 
   localparam int unsigned Lines = 48;
   localparam int unsigned Sets = CFG.SETS;
@@ -48,6 +49,9 @@ module snoop_harness #(
   localparam int PrioLimit = 10;
   localparam int BurstLimit = OpenBound - 4;
   localparam int QueueLimit = 56;
+  // The queued test closes the ring for most of each round
+  localparam int QueuedRound = 300;
+  localparam int QueuedOpen = 220;
 
   // ---------------------------------------------------------------------------
   // Engine
@@ -284,6 +288,8 @@ module snoop_harness #(
   int               n_merge_prio;
   int               n_merge_hand_on;
   int               n_turn;
+  int               n_turn_prio;
+  int               n_hand_on_store;
   int               n_claim_on_offer;
   int               n_dropped;
   int               n_probe;
@@ -319,6 +325,7 @@ module snoop_harness #(
   logic             l1_down_q            [              $];
   int               dir_step;
   int               dir_line;
+  int               queued_sent;
   int               next_slot;
   int               sched_cycle          [              $];
   int               sched_line           [              $];
@@ -519,20 +526,23 @@ module snoop_harness #(
     return id;
   endfunction
 
-  // A queued message with P for the line, if any
+  // A victim or return names the home stop until a request turns it round
+  function automatic logic going_home(int id);
+    return msgs[id].dest == home(msgs[id].line);
+  endfunction
+
+  // A queued answer with P for the line, if any
   function automatic int prio_msg(int line);
     for (int i = 0; i < line_q[line].size(); i++) begin
-      if (msgs[line_q[line][i]].prio) return line_q[line][i];
+      if (msgs[line_q[line][i]].prio && !going_home(line_q[line][i])) return line_q[line][i];
     end
     return -1;
   endfunction
 
-  // A reads-only hand-on that is still the last message queued for the line
+  // A queued reads-only hand-on for the line, if any
   function automatic int hand_on_msg(int line);
-    int n;
-    n = line_q[line].size();
-    if (n != 0 && msgs[line_q[line][n-1]].mergeable && !msgs[line_q[line][n-1]].prio) begin
-      return line_q[line][n-1];
+    for (int i = 0; i < line_q[line].size(); i++) begin
+      if (msgs[line_q[line][i]].mergeable && !msgs[line_q[line][i]].prio) return line_q[line][i];
     end
     return -1;
   endfunction
@@ -636,7 +646,13 @@ module snoop_harness #(
       rets.delete(idx);
     end else begin
       w = op.kind != 0;
-      // A queued message with P takes the request and ends the search
+      // A writer leaves the queued hand-on store-pending, whatever answers it
+      open = hand_on_msg(line);
+      if (open >= 0 && w) begin
+        msgs[open].sp = 1'b1;
+        n_hand_on_store++;
+      end
+      // A queued answer with P takes the request and ends the search
       open = prio_msg(line);
       if (open >= 0) begin
         if (reach(op.source) > reach(msgs[open].fdest)) msgs[open].fdest = op.source;
@@ -657,18 +673,18 @@ module snoop_harness #(
         n_record++;
         return;
       end
-      // Victim messages and returns already queued turn round to a writer
-      if (w) begin
-        for (int i = 0; i < line_q[line].size(); i++) begin
-          int q;
-          q = line_q[line][i];
-          if (msgs[q].turn && !msgs[q].turned) begin
-            msgs[q].dest   = op.source;
-            msgs[q].fdest  = op.source;
-            msgs[q].sp     = 1'b1;
-            msgs[q].turned = 1'b1;
-            n_turn++;
-          end
+      // Victim messages and returns already queued turn round to a writer,
+      // and to a reader when they carry P
+      for (int i = 0; i < line_q[line].size(); i++) begin
+        int q;
+        q = line_q[line][i];
+        if (going_home(q) && (w || msgs[q].prio)) begin
+          msgs[q].dest   = op.source;
+          msgs[q].fdest  = op.source;
+          msgs[q].sp     = w;
+          msgs[q].turned = 1'b1;
+          n_turn++;
+          if (msgs[q].prio) n_turn_prio++;
         end
       end
       id = -1;
@@ -1533,6 +1549,10 @@ module snoop_harness #(
         tok_ready  <= stop_i || ((cycle % 400) >= 300 && 1'(rnd(0, 1)));
         data_ready <= stop_i || ((cycle % 400) >= 300 && 1'(rnd(0, 1)));
       end
+      TestQueued: begin
+        tok_ready  <= stop_i || ((cycle % QueuedRound) >= QueuedOpen && 1'(rnd(0, 1)));
+        data_ready <= stop_i || ((cycle % QueuedRound) >= QueuedOpen && 1'(rnd(0, 1)));
+      end
       default: begin
         tok_ready  <= stop_i || (rnd(0, 99) < rate_ready);
         data_ready <= stop_i || (rnd(0, 99) < rate_ready);
@@ -1584,6 +1604,7 @@ module snoop_harness #(
         TestOverflow:    stim_random(30, 1'b0);
         TestHandOn:      stim_random(50, 1'b0);
         TestOpenBurst:   stim_open_burst();
+        TestQueued:      stim_queued();
         default:         stim_random(rate_req, 1'b0);
       endcase
     end
@@ -1630,7 +1651,8 @@ module snoop_harness #(
     int   line;
     logic quiet_test;
     logic full;
-    quiet_test = (test_i == TestLatency) || (test_i == TestProbeBypass) || (test_i == TestBasic);
+    quiet_test = (test_i == TestLatency) || (test_i == TestProbeBypass) || (test_i == TestBasic) ||
+                 (test_i == TestQueued);
     // Keep within the protocol bound and the open-message table
     full = pending_msgs(1'b0) > QueueLimit || pending_msgs(1'b1) >= prio_limit();
 
@@ -1710,33 +1732,7 @@ module snoop_harness #(
       end else if (!quiet_test && rnd(0, 199) < 2) begin
         line = pick_line();
         if (line >= 0 && line_quiet(line) && lines[line].present && lines[line].tokens != 0) begin
-          victims[v] = '{
-            valid: 1'b1,
-            unsent: 1'b1,
-            prepared: 1'b0,
-            claimed: 1'b0,
-            pushed: 1'b0,
-            line: line,
-            tokens: lines[line].tokens,
-            prio: lines[line].prio,
-            dirty: lines[line].dirty,
-            timer: rnd(0, 20),
-            data: line_content(line, lines[line].version)
-          };
-          victim_view[v] <= '{
-            valid: 1'b1,
-            unsent: 1'b1,
-            prepared: 1'b0,
-            addr: lines[line].addr,
-            way: 3'(lines[line].way),
-            state: '{
-              tokens: 5'(lines[line].tokens),
-              prio: lines[line].prio,
-              dirty: lines[line].dirty,
-              default: 0
-            }
-          };
-          install(line, 0, 1'b0, 1'b0, 1'b0, 1'b0);
+          evict(v, line);
         end
       end
     end
@@ -1770,18 +1766,52 @@ module snoop_harness #(
     end
   endtask
 
-  // A completing MSHR: a reads-only hand-on, or everything onwards
+  // The core evicts the line into victim entry v
+  task automatic evict(int v, int line);
+    victims[v] = '{
+      valid: 1'b1,
+      unsent: 1'b1,
+      prepared: 1'b0,
+      claimed: 1'b0,
+      pushed: 1'b0,
+      line: line,
+      tokens: lines[line].tokens,
+      prio: lines[line].prio,
+      dirty: lines[line].dirty,
+      timer: rnd(0, 20),
+      data: line_content(line, lines[line].version)
+    };
+    victim_view[v] <= '{
+      valid: 1'b1,
+      unsent: 1'b1,
+      prepared: 1'b0,
+      addr: lines[line].addr,
+      way: 3'(lines[line].way),
+      state: '{
+        tokens: 5'(lines[line].tokens),
+        prio: lines[line].prio,
+        dirty: lines[line].dirty,
+        default: 0
+      }
+    };
+    install(line, 0, 1'b0, 1'b0, 1'b0, 1'b0);
+  endtask
+
+  // A completing MSHR: a reads-only hand-on, or everything onwards, home when
+  // a COLLECT recorded nobody
   task automatic unit_push(int line, logic hand_on);
+    logic home_bound;
+    home_bound = !hand_on && rnd(0, 3) == 0;
     lines[line].push_pending = 1'b1;
     mshr_out_valid <= 1'b1;
     mshr_out <= '{
       addr: lines[line].addr,
-      dest: 4'(pick_source()),
-      fdest: 4'(pick_source()),
-      tokens: hand_on ? 5'(rnd(2, 8)) : 5'(rnd(1, 16)),
+      dest: home_bound ? 4'(home(line)) : 4'(pick_source()),
+      fdest: home_bound ? 4'(home(line)) : 4'(pick_source()),
+      tokens: home_bound ? 5'(16) : hand_on ? 5'(rnd(2, 8)) : 5'(rnd(1, 16)),
       prio: !hand_on,
       dirty: !hand_on && 1'(rnd(0, 1)),
-      store_pending: !hand_on && 1'(rnd(0, 1)),
+      store_pending: !hand_on && !home_bound && 1'(rnd(0, 1)),
       data_src: SRC_ARRAY,
       way: 3'(lines[line].way),
       free_way: !hand_on,
@@ -1836,6 +1866,42 @@ module snoop_harness #(
       kind = 1;
     end
     drive_request(line, kind, pick_source());
+  endtask
+
+  // With the ring closed, queue a reads-only hand-on or a victim with all 16
+  // tokens, then send requests for its line while it waits: a write and reads
+  // for the hand-on, a read and a write for the victim
+  task automatic stim_queued();
+    int line;
+    int v;
+    if ((cycle % QueuedRound) == 0) begin
+      queued_sent = 0;
+      line = pick_line();
+      if (line < 0 || !line_quiet(line) || line_q[line].size() != 0 || mshr_out_valid) return;
+      dir_line = line;
+      dir_step++;
+      if (dir_step % 2 == 0) begin
+        install(line, 0, 1'b0, 1'b0, 1'b0, 1'b0);
+        unit_push(line, 1'b1);
+      end else begin
+        v = -1;
+        for (int i = 0; i < Victims; i++) begin
+          if (!victims[i].valid && !victim_view[i].valid) v = i;
+        end
+        if (v < 0) return;
+        install(line, 16, 1'b1, 1'(rnd(0, 1)), 1'b0, 1'b0);
+        evict(v, line);
+      end
+      return;
+    end
+    if ((cycle % QueuedRound) >= QueuedOpen - 20 || queued_sent >= 3) return;
+    if (line_q[dir_line].size() == 0 || s0_op.valid || rnd(0, 3) != 0) return;
+    if (dir_step % 2 == 0) begin
+      drive_request(dir_line, (queued_sent == 0) ? rnd(1, 2) : 0, pick_source());
+    end else begin
+      drive_request(dir_line, (queued_sent == 0) ? 0 : rnd(1, 2), pick_source());
+    end
+    queued_sent++;
   endtask
 
   // Every row of the request table in turn, on quiet lines, one request at a time
@@ -1916,6 +1982,8 @@ module snoop_harness #(
     n_merge_prio = 0;
     n_merge_hand_on = 0;
     n_turn = 0;
+    n_turn_prio = 0;
+    n_hand_on_store = 0;
     n_claim_on_offer = 0;
     n_dropped = 0;
     n_probe = 0;
@@ -1936,6 +2004,7 @@ module snoop_harness #(
     was_empty = 1'b0;
     dir_step = 0;
     dir_line = 0;
+    queued_sent = 0;
     next_slot = 0;
 
     next_ret_id = 0;

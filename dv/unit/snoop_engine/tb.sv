@@ -75,6 +75,7 @@ module tb;
       "random":       test = 7;
       "open_burst":   test = 8;
       "overflow":     test = 9;
+      "queued":       test = 10;
       default: begin
         $error("unknown test %s", name);
         $fatal(1);
@@ -129,6 +130,20 @@ module tb;
     end
     $display("data messages sent a cycle early: %0d and %0d", g_ring[0].u_harness.n_late,
              g_ring[1].u_harness.n_late);
+
+    if (test == 10) begin
+      for (int r = 0; r < Rings; r++) begin
+        int store_marks;
+        int prio_turns;
+        store_marks = (r == 0) ? g_ring[0].u_harness.n_hand_on_store :
+                                 g_ring[1].u_harness.n_hand_on_store;
+        prio_turns = (r == 0) ? g_ring[0].u_harness.n_turn_prio : g_ring[1].u_harness.n_turn_prio;
+        $display("ring %0d: %0d hand-ons marked store-pending, %0d victims with P turned round", r,
+                 store_marks, prio_turns);
+        need(r, "queued hand-ons marked store-pending by a write", store_marks, 10);
+        need(r, "queued victims with P turned round", prio_turns, 10);
+      end
+    end
 
     if (test == 9) begin
       $display("merge overflows: %0d and %0d", g_ring[0].u_harness.n_overflow,
@@ -237,6 +252,7 @@ module tb;
         need(ring, "queued returns turned round", n_turn, 5);
       end
       6: need(ring, "hand-on extensions", n_merge_hand_on, 5);
+      10: need(ring, "queued messages turned round", n_turn, 10);
       9: begin
         need(ring, "absorbed returns", n_absorb, 20);
         need(ring, "returns taken by a GETM", n_ret_take, 20);
