@@ -477,6 +477,10 @@ freezes for its hand-on in the cycle a take arrives goes back to FINISH, and a
 passive forward is not offered in a cycle with an arriving take. Records come
 from stage 1, so a record that arrives with a take belongs to a request that was
 in stage 0 beside the message, and it counts after the message's requestors.
+The view also shows whether the entry has recorded a GETM or COLLECT
+(``store_recorded``), because such a reader may copy from a store-pending
+message. The bit comes from the same next state as the entry's own flop, so it
+adds no logic between stage 1 and the view.
 
 The home-slot reservation bits reach only the want bits of the stop's token
 and data output registers, and only in a cycle where the home slot passes.
@@ -634,7 +638,31 @@ Outbound queue
 The queue keeps its descriptors in a RAM in decision order. Messages that a
 passing request can still change also hold an entry of the open-message
 table, which stage 1 compares every cycle and which gives the message its
-final dest, fdest and store-pending bit when it is injected. The table has
+final dest, fdest and store-pending bit when it is injected. The entry's kind
+says how a request changes it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - kind
+     - message
+     - change
+   * - answer with P
+     - a snoop answer or MSHR hand-on with P
+     - fdest moves further, and a writer sets store-pending
+   * - hand-on
+     - a reads-only hand-on
+     - a read moves dest and fdest further, a writer sets store-pending
+   * - turn
+     - a victim or return without P
+     - a writer turns it round to itself, and the entry closes
+   * - turn with P
+     - a victim or return with P
+     - any request turns it round to itself, and it becomes an answer with P
+
+A message is filed as a victim or return when it is pushed with dest naming
+the line's home stop. Every entry except a turned-round one without P stays
+open until its message is injected. The table has
 (A - 1) x ``MSHRS`` + ``VICTIMS`` + ``RETURN_ENTRIES`` entries for A agents,
 the bound of the protocol chapter (section Requests), so a snoop answer with P
 always finds one. The MSHR file and the evict unit keep a reserve of four free

@@ -86,7 +86,8 @@ order of the rows below. The first two rows are checked first and stop the
 search. Otherwise an outstanding MSHR records the request and nothing else
 answers. Without an MSHR, every place that holds tokens answers in the rows
 that follow, so a GETM or COLLECT collects the victim entry, the return
-buffer and the tags together.
+buffer and the tags together. A GETM or COLLECT also sets store-pending on a
+queued reads-only hand-on of the line, whichever row answers it.
 
 .. list-table:: Request table
    :header-rows: 1
@@ -94,23 +95,24 @@ buffer and the tags together.
    * - the stop holds
      - GETS
      - GETM or COLLECT
-   * - a queued message with P, not yet injected
+   * - a queued answer with P, not yet injected
      - fdest of that message becomes the furthest of fdest and the source;
        no other answer
      - the same, and store-pending is set
    * - a queued reads-only hand-on, not yet injected
      - fdest and dest of the hand-on become the furthest of fdest and the
        source; no other answer
-     - answered by the rows below, after the hand-on
+     - store-pending of the hand-on is set, and the rows below answer
    * - an outstanding MSHR (injected, not yet handed on)
      - records the source: fdest becomes the furthest of the recorded fdest
        and the source
      - the same, and store-pending is set
-   * - a victim entry whose message has not left
+   * - a victim entry whose message has not left, queued or not
      - with P, the whole entry to the source; without P, nothing
      - the whole entry to the source
    * - a buffered return, or a return queued for re-injection
-     - nothing
+     - with P (from a COLLECT that recorded nobody), all of it to the source;
+       without P, nothing
      - its tokens to the source
    * - tags, P and t of at least 2
      - data and 1 token to the source; P stays
@@ -130,16 +132,19 @@ buffer and the tags together.
 
 The answer to a victim entry or a queued return keeps its queue position and
 is turned round to the source (dest and fdest set to the source,
-store-pending set for a GETM or COLLECT). A stop's answers, hand-ons,
-forwards and returns for one line leave in the order they were decided.
+store-pending set for a GETM or COLLECT). A queued victim or return with P
+is not an answer, so the first row does not apply to it. Once turned round it
+answers the source, and later requests extend it by the first row. A stop's
+answers, hand-ons, forwards and returns for one line leave in the order they
+were decided.
 
 For example, stop 5 holds P and 3 tokens and sees a GETS from stop 9: it
 queues data and one token for stop 9 and keeps P and 2 tokens. If a GETM from
 stop 12 passes next, stop 5 queues P, 2 tokens and the dirty line for stop 12
 behind the first answer.
 
-A queued message that a passing request can still change (a message with P,
-a reads-only hand-on, or a victim message or return that a writer can turn
+A queued message that a passing request can still change (an answer with P,
+a reads-only hand-on, or a victim message or return that a request can turn
 round) must never miss that change, however many are queued, and their number
 at one stop is bounded. Such a message either answers an outstanding request
 of another agent, or goes home from a victim entry or a return buffer entry
@@ -173,9 +178,10 @@ state only.
    * - 3
      - a GETS requestor
      - whole: a data message with P, or one whose dest and fdest both name
-       this stop; a copy and one token: a data message that is not a return,
-       carries at least two tokens and no store-pending, once its own request
-       has come back (the message goes on with one token fewer)
+       this stop; a copy and one token: a data message that is not a return
+       and carries at least two tokens, once its own request has come back
+       and only if the message has no store-pending or the reader has
+       recorded a GETM or COLLECT (the message goes on with one token fewer)
    * - 4
      - any requestor that takes a whole data message
      - merges the message's dest, fdest and store-pending into its record;
@@ -620,7 +626,29 @@ tests.
        minutes with the rule off.
    * - A COLLECT is dropped when its victim entry is answered before it
        leaves, and a merge ignores a dest or fdest naming a memory stop.
-     - Nothing is left to collect, and a return names no requestor.
+     - Nothing is left to collect, and a return names no requestor. The two
+       fields are judged apart, because a message that names the home stop
+       in dest can still name a reader in fdest.
+   * - A GETM or COLLECT that passes a queued reads-only hand-on sets its
+       store-pending, and a read that passes then extends the writer's
+       answer with P, not the hand-on.
+     - Otherwise a reader that joined the writer's answer also copied from
+       the hand-on and kept the token, because the writer's request had
+       passed it before it became a requestor. The writer waited for ever
+       one token short (``handon_store_pending``, four agents).
+   * - A reader copies from a message with store-pending once it has
+       recorded a GETM or COLLECT.
+     - Every reader that the hand-on already names has recorded the writer,
+       and it passes the copied token on to the writer. Without this rule a
+       named reader past the writer can no longer copy, and the writer,
+       which never recorded it, keeps the line (``copy_with_write_record``,
+       four agents).
+   * - A queued victim or return with P is turned round by any request and
+       only then extended as an answer.
+     - Extended instead, it kept its dest at the home stop. A reader that lies
+       before the memory stop left its fdest at the memory stop, which took
+       the message, and the reader waited for ever
+       (``victim_turned_round``).
    * - A snoop write updates the core-side writes of its line still queued
        towards the snoop copy.
      - A queued fill would overwrite the decision. The pipeline model cannot
@@ -669,7 +697,8 @@ The run times were measured on an 8-core machine that other jobs kept at a
 load of about 50, so an idle machine runs faster. Each model also has cover
 points, and ``make -C model`` fails when one is not reached: in the
 message-level model a writer without P forwarding, queued P messages and
-hand-ons being extended, victims and returns turned round, a holder absorbing
+hand-ons being extended, a writer marking a queued hand-on store-pending,
+victims and returns turned round, a holder absorbing
 a return, records dropped on taking P, a victim taken on its way home, a copy
 take, a take in the injection cycle, a COLLECT completing and a reader handing
 P on. In the pipeline model they are a request meeting a queued fill or
@@ -708,7 +737,11 @@ What the models leave out:
   and the cases found from memory run without a limit until refuted.
 * One line and four tokens: with 16 tokens and 14 agents the hand-on counts
   differ, which the reads-only hand-on rule covers by argument (14 tokens
-  for at most 13 readers).
+  for at most 13 readers). Three agents cannot place a writer and two
+  readers past a hand-on's sender, so the hand-on cases run with four
+  agents, one action each, and five tokens. With four tokens their hand-on
+  of two would serve only one copy, and the model then finds a reader that
+  no token is left for.
 * The slot mark and home-slot reservation, and so the injection bounds, are
   not modelled. Slot contention is only an arbitrary delay of outbound
   messages. A request leaves in the first tick with a free request slot, so
