@@ -838,6 +838,16 @@ reach from the ports.
      - With the ring closed, up to the open-message bound less four queued
        messages with P, more than 16 open at once and at least 100 merges.
        The queued-line report is checked every cycle.
+   * - ``snoop_engine/queued``
+     - With the ring closed, a reads-only hand-on or a victim with all 16
+       tokens is queued, and then a write and reads, or a read and a write,
+       pass for its line. Each hand-on leaves with store-pending, and each
+       victim leaves turned round to the read, with fdest and store-pending
+       from the write.
+   * - ``mshr_file/getm``
+     - Besides the writer cases, a writer takes a P message whose dest names
+       the home stop and whose fdest names a stop further on, and sends
+       everything there with store-pending.
    * - ``evict/collect_window``
      - A request passes 0 to 8 cycles after a victim is handed to its
        COLLECT. Every victim has exactly one outcome (answered or injected),
