@@ -726,7 +726,8 @@
     quiesce();
 
     // A request met a victim when it passed stop 0 before the victim message
-    // left and its source then took that message whole
+    // left and its source then took that message whole. The message leaves
+    // for home, or turned round to the source when the request met it queued.
     for (int unsigned set = 0; set < sets; set++) begin
       for (int unsigned way = 0; way < 2; way++) begin
         line_addr_t addr = victim_old_line(set, way);
@@ -740,7 +741,7 @@
           if (left == 0 && events[index].kind == EV_DATA && events[index].stop == owner &&
               events[index].addr == addr && events[index].cycle >= start &&
               events[index].prio && events[index].tokens == TokensPerLine &&
-              events[index].dest == home_stop(addr)) begin
+              (events[index].dest == home_stop(addr) || events[index].dest == asker)) begin
             left = events[index].cycle;
           end
           if (left != 0 && events[index].kind == EV_TAKE && events[index].stop == asker &&
