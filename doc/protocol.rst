@@ -645,9 +645,9 @@ tests.
        four agents).
    * - A queued victim or return with P is turned round by any request and
        only then extended as an answer.
-     - Extended instead, it kept its dest at the home stop. A reader that lies
-       before the memory stop left its fdest at the memory stop, which took
-       the message, and the reader waited for ever
+     - Extended instead, it kept its dest at the home stop. The memory stop
+       removed a COLLECT's return by that dest although its fdest named a
+       reader past the memory stop, and the reader waited for ever
        (``victim_turned_round``).
    * - A snoop write updates the core-side writes of its line still queued
        towards the snoop copy.
@@ -661,9 +661,9 @@ Model check
 with rumur, compiles it with ``-O2 -mcx16``, runs it with a five-minute
 limit and prints the states explored. ``make -C model cases`` runs every case
 of the table above with its rule turned off and expects a counterexample, and
-runs the scenario cases with every rule on and expects none. All ten cases
-were refuted, in 61 to 259,814 states and at most 11 s each, and the five
-scenarios passed.
+runs the scenario cases with every rule on and expects none. All thirteen
+cases were refuted, in 60 to 196,889 states and at most 9 s each, and the
+seven scenarios passed, the four-agent one in 163,870 states and 13 s.
 
 .. list-table::
    :header-rows: 1
@@ -681,8 +681,8 @@ scenarios passed.
        with any injection delay
      - 3 agents, 1 memory stop, 1 line, 4 tokens (one P), queues of 4, one
        buffer entry per agent, 782-bit state
-     - 171,160
-     - 35 s
+     - 171,168
+     - 34 s
    * - ``snoop_pipeline.m``
      - one agent cycle by cycle: stages 0 to 3, snoop and core tag copies with
        both update queues, the core pipeline with replay, one MSHR, one
@@ -691,10 +691,10 @@ scenarios passed.
        and the rest of the ring as an environment with one remote requestor
      - 1 line, 4 tokens, queue of 3, update queues of 2, 259-bit state
      - 324,402
-     - 97 s
+     - 96 s
 
 The run times were measured on an 8-core machine that other jobs kept at a
-load of about 50, so an idle machine runs faster. Each model also has cover
+load of 50 to 80, so an idle machine runs faster. Each model also has cover
 points, and ``make -C model`` fails when one is not reached: in the
 message-level model a writer without P forwarding, queued P messages and
 hand-ons being extended, a writer marking a queued hand-on store-pending,
@@ -766,7 +766,10 @@ use a line on ring 0 whose home is memory stop 5, so that stops 1, 3 and 4
 play the model's agents 0, 1 and 2. The memory model keeps its 60-cycle
 latency. Each test sweeps the named events over a few cycles of offset,
 because the failing interleavings are narrow, and checks the standard
-properties of the test plan besides its own outcome.
+properties of the test plan besides its own outcome. The cases
+``handon_store_pending``, ``copy_with_write_record`` and
+``victim_turned_round`` have no top-level test yet. The snoop engine, MSHR
+file and ring stop benches check their rules.
 
 .. list-table::
    :header-rows: 1

@@ -22,7 +22,8 @@ CASES := two_stores p_return_buffered delayed_hand_on few_token_reader \
   victim_turned_round \
   snoop_bypass hold_injection
 FIXED := two_stores_fixed p_return_buffered_fixed delayed_hand_on_fixed \
-  few_token_reader_fixed take_in_inject_cycle_fixed handon_store_pending_fixed
+  few_token_reader_fixed take_in_inject_cycle_fixed handon_store_pending_fixed \
+  victim_turned_round_fixed
 
 two_stores := ring_order SCENARIO=2 FIX_A1=false
 p_return_buffered := ring_order SCENARIO=3 FIX_A2=false
@@ -34,7 +35,7 @@ request_before_data := ring_order OPS=0 STARTS=1 FIX_REQ_BEHIND_DATA=false
 take_in_inject_cycle := ring_order SCENARIO=6 FIX_INJECT_TAKE=false
 handon_store_pending := ring_order $(FOUR_AGENTS) SCENARIO=7 FIX_HANDON_SPEND=false
 copy_with_write_record := ring_order $(FOUR_AGENTS) SCENARIO=7 FIX_COPY_RECORDED=false
-victim_turned_round := ring_order OPS=0 STARTS=1 FIX_TURN_PRIO=false
+victim_turned_round := ring_order SCENARIO=8 FIX_TURN_PRIO=false
 snoop_bypass := snoop_pipeline FIX_BYPASS=false
 hold_injection := snoop_pipeline FIX_HOLD_INJECT=false
 two_stores_fixed := ring_order SCENARIO=2
@@ -43,6 +44,7 @@ delayed_hand_on_fixed := ring_order SCENARIO=4 HANDON_KEEP=1
 few_token_reader_fixed := ring_order SCENARIO=5
 take_in_inject_cycle_fixed := ring_order SCENARIO=6
 handon_store_pending_fixed := ring_order $(FOUR_AGENTS) SCENARIO=7
+victim_turned_round_fixed := ring_order SCENARIO=8
 
 # sed expressions that set each NAME=VALUE constant of a case
 setting = -e 's/^\(  $(word 1,$(subst =, ,$(1))) :\).*/\1 $(word 2,$(subst =, ,$(1)));/'

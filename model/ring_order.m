@@ -17,7 +17,8 @@ const
 
   -- 0 is the full model; 2 to 5 replay the cases of the second review,
   -- 6 a victim that passes a stop in the cycle the stop sends its request
-  -- and 7 a writer that passes a queued reads-only hand-on (four agents)
+  -- 7 a writer that passes a queued reads-only hand-on (four agents) and 8
+  -- a read that passes a queued victim with P
   SCENARIO : 0;
 
   -- agent actions in one run of the full model, 0 for no limit, and the
@@ -823,6 +824,8 @@ begin
     return !used[a] & ((a = 1 & x = EVICT) | (a = 2 & x = LOAD));
   case 7:
     return !used[a] & ((a = 1 & x = STORE) | (a != 1 & x = LOAD));
+  case 8:
+    return !used[a] & ((a = 1 & x = EVICT) | (a != 1 & x = LOAD));
   else
     return false;
   end;
@@ -1045,7 +1048,7 @@ ruleset start : 0..STARTS-1 do
     if SCENARIO >= 2 & SCENARIO != 4 & SCENARIO != 7 then
       memall := false;
       memcurrent := false;
-      give((SCENARIO = 3 | SCENARIO = 6) ? 1 : 0, SCENARIO = 5 ? 2 : TOKENS,
+      give((SCENARIO = 3 | SCENARIO = 6 | SCENARIO = 8) ? 1 : 0, SCENARIO = 5 ? 2 : TOKENS,
            true);
     end;
     if SCENARIO = 5 then
