@@ -16,7 +16,7 @@ const
   MASKS : 8;
 
   -- 0 is the full model; 2 to 5 replay the cases of the second review,
-  -- 6 a victim that passes a stop in the cycle the stop sends its request
+  -- 6 a victim that passes a stop in the cycle the stop sends its request,
   -- 7 a writer that passes a queued reads-only hand-on (four agents) and 8
   -- a read that passes a queued victim with P
   SCENARIO : 0;
