@@ -9,6 +9,7 @@ module ring_stop_flow (
   input tst_pkg::ring_tok_t                           ring_tok_i,
   input tst_pkg::ring_data_t                          ring_data_i,
   input tst_pkg::busy_line_t [tst_pkg::SnoopStages-1:0] busy_i,
+  input logic                                         reserve_req_i,
   input logic                                         reserve_tok_i,
   input logic                                         reserve_data_i,
   input logic                                         ret_room_i,

@@ -3,7 +3,7 @@
 // slot stop_id. It fills an empty slot whose want bit is clear, or its own home
 // slot whatever the bit, and sets the want bit of its home slot whenever that
 // slot passes while a message is waiting that cannot go into it, or while the
-// stop asks for the slot ahead of a message (reserve_i).
+// stop asks for the slot, ahead of a message or for an empty arrival (reserve_i).
 module tst_ring_slot #(
   parameter tst_pkg::tst_cfg_t CFG = tst_pkg::TstCfgDefault
 ) (

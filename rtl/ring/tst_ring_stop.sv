@@ -26,6 +26,7 @@ module tst_ring_stop #(
   output ring_data_t                                        ring_data_o,
   output ring_req_t                                         snoop_req_o,
   input  tst_pkg::busy_line_t    [tst_pkg::SnoopStages-1:0] busy_i,
+  input  logic                                              reserve_req_i,
   input  logic                                              reserve_tok_i,
   input  logic                                              reserve_data_i,
   input  logic                                              ret_room_i,
@@ -122,6 +123,8 @@ module tst_ring_stop #(
     end
   end
 
+  // A buffered return that waits for a cycle without a request to snoop
+  // reserves the home slot, which then comes back empty or with our own request
   tst_ring_slot #(
     .CFG(CFG)
   ) u_req_slot (
@@ -133,7 +136,7 @@ module tst_ring_stop #(
     .free_i   (req_free),
     .pending_i(act && req_inject_valid_i),
     .allowed_i(!busy_hit),
-    .reserve_i(1'b0),
+    .reserve_i(reserve_req_i),
     .fire_o   (req_fire),
     .mark_o   (req_mark),
     .want_o   (req_want),

@@ -31,6 +31,7 @@ module tst_snoop_engine #(
   output tst_pkg::queued_push_t                                queued_push_o,
   input  tst_pkg::queued_lines_t                               flip_i,
   output tst_pkg::queued_lines_t                               probing_o,
+  output logic                                                 reserve_req_o,
   output logic                                                 reserve_tok_o,
   output logic                                                 reserve_data_o,
   // tag array, snoop copy
@@ -101,7 +102,8 @@ module tst_snoop_engine #(
     .queue_idx_i   (ret_queue_idx),
     .take_i        (ret_take),
     .left_valid_i  (ret_left_valid),
-    .left_idx_i    (ret_left_idx)
+    .left_idx_i    (ret_left_idx),
+    .reserve_req_o (reserve_req_o)
   );
 
   // Open messages

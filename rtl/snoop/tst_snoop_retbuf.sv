@@ -1,13 +1,18 @@
 // Return buffer of one ring. A return removed by the stop waits here until a
 // cycle without a request looks it up; an entry whose return goes back on the
 // ring stays taken until that message has left, which bounds the returns in
-// the outbound queue by the buffer size.
+// the outbound queue by the buffer size. A return that has waited a revolution
+// makes the stop reserve its home slot on the request subring, which then
+// reaches the stop without a request of another stop and so gives the lookup
+// its cycle however full the subring is.
 module tst_snoop_retbuf #(
   parameter  tst_pkg::tst_cfg_t CFG            = tst_pkg::TstCfgDefault,
   parameter  type               ring_tok_t     = tst_pkg::ring_tok_t,
   parameter  type               return_entry_t = tst_snoop_pkg::return_entry_t,
   localparam int unsigned       Entries        = CFG.RETURN_ENTRIES,
-  localparam int unsigned       IdxBits        = tst_snoop_pkg::RetIdxBits
+  localparam int unsigned       IdxBits        = tst_snoop_pkg::RetIdxBits,
+  localparam int unsigned       ReserveAfter   = CFG.NUM_STOPS,
+  localparam int unsigned       AgeBits        = $clog2(ReserveAfter + 1)
 ) (
   input  logic                        clk_i,
   input  logic                        rst_ni,
@@ -26,11 +31,13 @@ module tst_snoop_retbuf #(
   input  logic          [IdxBits-1:0] queue_idx_i,
   input  logic          [Entries-1:0] take_i,
   input  logic                        left_valid_i,
-  input  logic          [IdxBits-1:0] left_idx_i
+  input  logic          [IdxBits-1:0] left_idx_i,
+  output logic                        reserve_req_o
 );
 
   return_entry_t [Entries-1:0]              entry_q;
   logic          [Entries-1:0][Entries-1:0] older_q;
+  logic          [Entries-1:0][AgeBits-1:0] age_q;
   logic                                     room_q;
 
   logic          [Entries-1:0]              valid;
@@ -40,6 +47,7 @@ module tst_snoop_retbuf #(
   logic          [Entries-1:0]              valid_next;
   logic          [Entries-1:0]              candidate;
   logic          [Entries-1:0]              head;
+  logic          [Entries-1:0]              overdue;
   logic          [  IdxBits:0]              count_next;
 
   always_comb begin
@@ -77,6 +85,15 @@ module tst_snoop_retbuf #(
     head_valid_o = |head;
   end
 
+  // Request home-slot reservation for returns that waited a revolution, except
+  // the one that is looked up in this cycle
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      overdue[i] = candidate[i] && (age_q[i] == AgeBits'(ReserveAfter));
+    end
+    reserve_req_o = active_i && ((overdue & ~(lookup_valid_i ? head : '0)) != '0);
+  end
+
   always_comb begin
     valid_next = (valid & ~release_now) | insert;
     count_next = '0;
@@ -89,9 +106,15 @@ module tst_snoop_retbuf #(
     if (!rst_ni) begin
       entry_q <= '0;
       older_q <= '0;
+      age_q   <= '0;
       room_q  <= 1'b0;
     end else begin
       for (int i = 0; i < Entries; i++) begin
+        if (insert[i]) begin
+          age_q[i] <= '0;
+        end else if (candidate[i] && !overdue[i]) begin
+          age_q[i] <= age_q[i] + AgeBits'(1);
+        end
         if (insert[i]) begin
           entry_q[i].valid   <= 1'b1;
           entry_q[i].looking <= 1'b0;
@@ -183,6 +206,41 @@ module tst_snoop_retbuf #(
   a_entry_state_exclusive :
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_clash == '0)
   else $error("tst_snoop_retbuf: return entry state clash %b", $sampled(state_clash));
+
+  // Lookup bound: a revolution before the reservation, 2N - 1 cycles until the
+  // reserved slot arrives empty, and a revolution for each older entry. It
+  // holds wherever the ring honours the reservation.
+  localparam int unsigned LookupBound = (Entries + 2) * CFG.NUM_STOPS;
+  localparam int unsigned WaitBits = $clog2(LookupBound + 1);
+
+  logic [Entries-1:0][WaitBits-1:0] wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else begin
+      for (int i = 0; i < Entries; i++) begin
+        if (insert[i]) begin
+          wait_q[i] <= '0;
+        end else if (candidate[i] && active_i && wait_q[i] != WaitBits'(LookupBound)) begin
+          wait_q[i] <= wait_q[i] + WaitBits'(1);
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < Entries; i++) begin : g_lookup_bound
+    a_lookup_within_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      candidate[i] |-> wait_q[i] < WaitBits'(LookupBound))
+    else
+      $error(
+          "tst_snoop_retbuf: return %0d waited %0d cycles for its lookup, bound %0d",
+          i,
+          wait_q[i],
+          LookupBound
+      );
+  end
 `endif
 
 endmodule

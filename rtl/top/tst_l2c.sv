@@ -183,6 +183,7 @@ module tst_l2c #(
   // Ring stops and snoop engines
   for (genvar r = 0; r < MaxRings; r++) begin : g_ring
     if (r < Rings) begin : g_present
+      logic reserve_req;
       logic reserve_tok;
       logic reserve_data;
 
@@ -205,6 +206,7 @@ module tst_l2c #(
         .ring_data_o        (ring_data_o[r]),
         .snoop_req_o        (snoop_req[r]),
         .busy_i             (busy[r]),
+        .reserve_req_i      (reserve_req),
         .reserve_tok_i      (reserve_tok),
         .reserve_data_i     (reserve_data),
         .ret_room_i         (ret_room[r]),
@@ -255,6 +257,7 @@ module tst_l2c #(
         .queued_push_o      (queued_push[r]),
         .flip_i             (queued_flip[r]),
         .probing_o          (probing[r]),
+        .reserve_req_o      (reserve_req),
         .reserve_tok_o      (reserve_tok),
         .reserve_data_o     (reserve_data),
         .tag_rd_o           (snoop_tag_rd[r]),

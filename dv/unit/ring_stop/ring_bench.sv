@@ -49,6 +49,7 @@ module ring_bench #(
 
   logic                  active          [N];
   logic                  room            [N];
+  logic                  reserve_req     [N] = '{default: 1'b0};
   logic                  reserve_tok     [N] = '{default: 1'b0};
   logic                  reserve_data    [N] = '{default: 1'b0};
   mshr_view_t    [M-1:0] view            [N];
@@ -140,6 +141,7 @@ module ring_bench #(
         .ring_data_o        (link_data[s]),
         .snoop_req_o        (snoop[s]),
         .busy_i             ({busy_late[s][2], busy_late[s][1], busy_late[s][0], busy0[s]}),
+        .reserve_req_i      (reserve_req[s]),
         .reserve_tok_i      (reserve_tok[s]),
         .reserve_data_i     (reserve_data[s]),
         .ret_room_i         (room[s]),
@@ -194,6 +196,9 @@ module ring_bench #(
   int                 p_data;
   int                 p_room;
   int                 p_reserve;
+  int                 p_reserve_req;
+  // An agent stop that sends no requests, as one with only a return to look up
+  int                 quiet_stop;
   int                 p_view;
   int                 p_mem;
   int                 p_bad;
@@ -201,6 +206,7 @@ module ring_bench #(
   bit                 full_load;
   bit                 keep_offering;
   int                 active_at      [      N];
+  int                 reserved_run   [      N];
   int                 offer_start    [      N] [3];
 
   // Results
@@ -599,8 +605,9 @@ module ring_bench #(
     marks_in = '{ri.mark, ti.mark, di.mark};
     wants_in = '{ri.want, ti.want, di.want};
 
-    // Home slots asked for by the snoop pipeline
-    reserve = '{1'b0, reserve_tok[s], reserve_data[s]};
+    // Home slots asked for by the snoop pipeline, and by the return buffer on
+    // the request subring
+    reserve = '{reserve_req[s], reserve_tok[s], reserve_data[s]};
 
     // Slot numbering, counted from the marked slot
     for (int k = 0; k < 3; k++) begin
@@ -614,6 +621,19 @@ module ring_bench #(
     expect_bit(s, "req_back valid", back[s].valid, own);
     if (own && back[s].addr !== ri.addr) fail($sformatf("stop %0d req_back addr", s));
     expect_bit(s, "snoop valid", snoop[s].valid, act && ri.valid && !own);
+
+    // A stop that keeps its request home slot reserved sees an arrival that
+    // it does not snoop within 2N-1 cycles
+    if (reserve[SubReq] && m_aligned[s][SubReq] && act && ri.valid && !own) begin
+      reserved_run[s]++;
+      if (reserved_run[s] > Bound) begin
+        fail($sformatf("stop %0d: %0d requests snooped while its request slot was reserved",
+                       s, reserved_run[s]));
+      end
+    end else begin
+      if (reserved_run[s] != 0 && reserve[SubReq]) hit("reserved request slot came back");
+      reserved_run[s] = 0;
+    end
     if (snoop[s].valid && (snoop[s].addr !== ri.addr || snoop[s].kind !== ri.kind
                            || snoop[s].source !== ri.source)) begin
       fail($sformatf("stop %0d snoop fields", s));
@@ -750,6 +770,7 @@ module ring_bench #(
       if (fire[k] && wants_in[k]) hit("filled own wanted slot");
       if (home[k] && pending[k] && !fire[k]) hit("want set");
       if (k != SubReq && home[k] && reserve[k] && !pending[k]) hit("want set ahead of an answer");
+      if (k == SubReq && home[k] && reserve[k] && !pending[k]) hit("request slot reserved");
       if (pending[k] && free_slot[k] && wants_in[k] && !home[k] && m_aligned[s][k])
         hit("skipped a wanted slot");
       if (place[k]) hit("mark placed");
@@ -765,7 +786,8 @@ module ring_bench #(
       next_req.source = stop_id_t'(s);
     end
     next_req.valid = fire[SubReq] || !free_slot[SubReq];
-    next_req.want = home[SubReq] ? (pending[SubReq] && !fire[SubReq]) : wants_in[SubReq];
+    next_req.want = home[SubReq] ? (pending[SubReq] && !fire[SubReq]) || reserve[SubReq]
+        : wants_in[SubReq];
     next_req.mark = marks_in[SubReq] || place[SubReq];
 
     next_tok = ti;
@@ -1225,6 +1247,7 @@ module ring_bench #(
       if (!rst_n[s]) begin
         active[s]       <= 1'b0;
         room[s]         <= 1'b0;
+        reserve_req[s]  <= 1'b0;
         reserve_tok[s]  <= 1'b0;
         reserve_data[s] <= 1'b0;
         view[s]   <= '0;
@@ -1258,8 +1281,16 @@ module ring_bench #(
       reserve_tok[s] <= chance(p_reserve);
       reserve_data[s] <= chance(p_reserve);
 
+      // Like a waiting return, a request-slot reservation stays up until the
+      // stop sees a cycle without a request to snoop
+      if (reserve_req[s]) begin
+        reserve_req[s] <= snoop[s].valid;
+      end else begin
+        reserve_req[s] <= chance(p_reserve_req);
+      end
+
       if (hs[s][SubReq] || !req_valid[s]) begin
-        if (keep_offering && chance(p_req)) begin
+        if (keep_offering && chance(p_req) && s != quiet_stop) begin
           req_valid[s] <= 1'b1;
           req_msg[s]   <= random_req(full_load ? req_line[s][rand_below(4)] : random_pool_line());
           offer_start[s][SubReq] = cycle + 1;
@@ -1978,6 +2009,8 @@ module ring_bench #(
     force_room = 0;
     auto_drive = 0;
     p_busy_extra = 0;
+    p_reserve_req = 0;
+    quiet_stop = -1;
     pool_size = 0;
     d_rst_n = '0;
     for (int k = 0; k < 3; k++) begin
@@ -1991,6 +2024,7 @@ module ring_bench #(
     for (int s = 0; s < stops; s++) begin
       model_reset(s);
       active_at[s] = 0;
+      reserved_run[s] = 0;
       for (int k = 0; k < 3; k++) offer_start[s][k] = 0;
       busy0_seen[s] = '0;
     end
@@ -2020,6 +2054,7 @@ module ring_bench #(
           p_data = 40;
           p_room = 50;
           p_reserve = 15;
+          p_reserve_req = 5;
           p_view = 30;
           p_mem = 20;
           p_bad = 10;
@@ -2077,6 +2112,10 @@ module ring_bench #(
         "full_load": begin
           new_pool(4);
           full_load = 1;
+          p_reserve_req = 20;
+          for (int s = stops - 1; s >= 0; s--) begin
+            if (!is_mem(s)) quiet_stop = s;
+          end
           p_req = 100;
           p_tok = 100;
           p_data = 100;
@@ -2167,6 +2206,8 @@ module ring_bench #(
               "P return passed",
               "want set",
               "want set ahead of an answer",
+              "request slot reserved",
+              "reserved request slot came back",
               "filled own wanted slot",
               "skipped a wanted slot",
               "mark placed",
@@ -2183,6 +2224,8 @@ module ring_bench #(
               "token take",
               "data take_all",
               "want set",
+              "request slot reserved",
+              "reserved request slot came back",
               "filled own wanted slot",
               "skipped a wanted slot"
           };

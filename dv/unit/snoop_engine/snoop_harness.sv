@@ -31,6 +31,7 @@ module snoop_harness #(
   localparam int TestRandom = 7;
   localparam int TestOpenBurst = 8;
   localparam int TestOverflow = 9;
+  localparam int TestReturnWait = 10;
 
   localparam int unsigned Lines = 48;
   localparam int unsigned Sets = CFG.SETS;
@@ -48,6 +49,9 @@ module snoop_harness #(
   localparam int PrioLimit = 10;
   localparam int BurstLimit = OpenBound - 4;
   localparam int QueueLimit = 56;
+  // Protocol chapter, Returns: a buffered return is looked up within
+  // (RETURN_ENTRIES + 2) x N cycles of its arrival
+  localparam int ReturnBound = (int'(CFG.RETURN_ENTRIES) + 2) * int'(CFG.NUM_STOPS);
 
   // ---------------------------------------------------------------------------
   // Engine
@@ -57,6 +61,7 @@ module snoop_harness #(
   busy_line_t       [SnoopStages-1:0] busy;
   ring_tok_t                          ret;
   logic                               ret_room;
+  logic                               reserve_req;
   logic                               tok_valid;
   ring_tok_t                          tok;
   logic                               tok_ready;
@@ -130,6 +135,7 @@ module snoop_harness #(
     .queued_o           (queued),
     .queued_push_o      (queued_push),
     .flip_i             (flip),
+    .reserve_req_o      (reserve_req),
     .tag_rd_o           (tag_rd),
     .tag_rd_ways_i      (tag_ways),
     .tag_wr_o           (tag_wr),
@@ -210,6 +216,8 @@ module snoop_harness #(
     int   tokens;
     logic looking;
     logic queued;
+    int   arrival;
+    logic late;
   } ret_t;
 
   typedef struct {
@@ -281,6 +289,10 @@ module snoop_harness #(
   int               n_overflow;
   int               n_reinject;
   int               n_ret_take;
+  int               n_kept;
+  int               max_ret_wait;
+  // The want bit of this stop's home slot on the request subring
+  logic             req_home_kept;
   int               n_merge_prio;
   int               n_merge_hand_on;
   int               n_turn;
@@ -944,6 +956,7 @@ module snoop_harness #(
     next_msg   = 0;
     ret_line   = -1;
     ret_tokens = 0;
+    req_home_kept = 1'b0;
     probe_q.delete();
     rets.delete();
     free_q_addr.delete();
@@ -1135,6 +1148,15 @@ module snoop_harness #(
       next_op.cycle = cycle;
       next_op.mview = mshr_view;
       next_op.vview = victim_view;
+      // Request subring: the home slot comes back without another stop's
+      // request a revolution after it passed reserved
+      if (cycle % int'(CFG.NUM_STOPS) == int'(StopId)) begin
+        if (req_home_kept && snoop_req.valid && snoop_req.source != StopId) begin
+          fail("reserved request home slot came back with a request");
+        end
+        req_home_kept = reserve_req;
+      end
+
       if (next_op.valid != busy[0].valid ||
           (next_op.valid && busy[0].addr != lines[next_op.line].addr)) begin
         fail($sformatf(
@@ -1428,7 +1450,7 @@ module snoop_harness #(
       // Returns taken into the buffer
       if (ret.valid) begin
         rets.push_back('{id: next_ret_id, line: find_line(ret.addr), tokens: int'(ret.tokens),
-                       looking: 1'b0, queued: 1'b0});
+                       looking: 1'b0, queued: 1'b0, arrival: cycle, late: 1'b0});
         next_ret_id++;
         ret_want <= 1'b0;
         ret_line = -1;
@@ -1437,7 +1459,18 @@ module snoop_harness #(
       // Stage 0 moves on
       if (next_op.lookup) begin
         for (int r = 0; r < rets.size(); r++) begin
-          if (rets[r].id == next_op.ret_id) rets[r].looking = 1'b1;
+          if (rets[r].id == next_op.ret_id) begin
+            rets[r].looking = 1'b1;
+            if (cycle - rets[r].arrival > max_ret_wait) max_ret_wait = cycle - rets[r].arrival;
+          end
+        end
+      end
+      foreach (rets[r]) begin
+        if (!rets[r].looking && !rets[r].queued && !rets[r].late &&
+            cycle - rets[r].arrival >= ReturnBound) begin
+          fail($sformatf("return of line %0d not looked up %0d cycles after its arrival",
+                         rets[r].line, cycle - rets[r].arrival));
+          rets[r].late = 1'b1;
         end
       end
       s0_op = next_op;
@@ -1499,6 +1532,11 @@ module snoop_harness #(
 
   task automatic drive_request(int line, int kind, int source);
     if (line < 0) return;
+    if (req_home_kept && (cycle + 1) % int'(CFG.NUM_STOPS) == int'(StopId) &&
+        source != int'(StopId)) begin
+      n_kept++;
+      return;
+    end
     snoop_req        <= '0;
     snoop_req.valid  <= 1'b1;
     snoop_req.addr   <= lines[line].addr;
@@ -1582,6 +1620,7 @@ module snoop_harness #(
         TestPressure:    stim_random(70, 1'b0);
         TestReturns:     stim_random(30, 1'b0);
         TestOverflow:    stim_random(30, 1'b0);
+        TestReturnWait:  stim_every_cycle();
         TestHandOn:      stim_random(50, 1'b0);
         TestOpenBurst:   stim_open_burst();
         default:         stim_random(rate_req, 1'b0);
@@ -1744,7 +1783,7 @@ module snoop_harness #(
     // Returns from the ring
     if (!ret_want && !quiet_test && !full && rnd(
         0, 99
-      ) < ((test_i == TestReturns || test_i == TestOverflow) ? 30 :
+      ) < ((test_i == TestReturns || test_i == TestOverflow || test_i == TestReturnWait) ? 30 :
            (test_i == TestPressure) ? 15 : 4)) begin
       line = pick_line();
       if (line >= 0 && (tokens_here(line) < 16 || test_i == TestOverflow)) begin
@@ -1810,6 +1849,23 @@ module snoop_harness #(
     kind = (test_i == TestHandOn && rnd(0, 3) != 0) ? 0 : rnd(0, 2);
     if (pending_msgs(1'b1) >= prio_limit() + 2 && draws_prio(line, kind)) return;
     drive_request(line, kind, (rnd(0, 31) == 0) ? int'(StopId) : pick_source());
+  endtask
+
+  // A read of another agent in every cycle, so that only the cycles the ring
+  // leaves free can look up a return
+  task automatic stim_every_cycle();
+    int start;
+    int line;
+    start = rnd(0, Lines - 1);
+    for (int k = 0; k < Lines; k++) begin
+      line = (start + k) % Lines;
+      if (!lines[line].push_pending && !(pending_msgs(1'b1) >= prio_limit() && draws_prio(line, 0)))
+      begin
+        drive_request(line, 0, pick_source());
+        return;
+      end
+    end
+    fail("no line for this cycle's request");
   endtask
 
   function automatic int prio_limit();
@@ -1913,6 +1969,8 @@ module snoop_harness #(
     n_overflow = 0;
     n_reinject = 0;
     n_ret_take = 0;
+    n_kept = 0;
+    max_ret_wait = 0;
     n_merge_prio = 0;
     n_merge_hand_on = 0;
     n_turn = 0;

@@ -75,6 +75,7 @@ module tb;
       "random":       test = 7;
       "open_burst":   test = 8;
       "overflow":     test = 9;
+      "return_wait":  test = 10;
       default: begin
         $error("unknown test %s", name);
         $fatal(1);
@@ -135,6 +136,15 @@ module tb;
                g_ring[1].u_harness.n_overflow);
       need(0, "merge overflows", g_ring[0].u_harness.n_overflow, 10);
       need(1, "merge overflows", g_ring[1].u_harness.n_overflow, 10);
+    end
+
+    $display("longest wait of a return for its lookup: %0d and %0d cycles",
+             g_ring[0].u_harness.max_ret_wait, g_ring[1].u_harness.max_ret_wait);
+    if (test == 10) begin
+      $display("requests held back for a reserved slot: %0d and %0d", g_ring[0].u_harness.n_kept,
+               g_ring[1].u_harness.n_kept);
+      need(0, "requests held back for a reserved slot", g_ring[0].u_harness.n_kept, 10);
+      need(1, "requests held back for a reserved slot", g_ring[1].u_harness.n_kept, 10);
     end
 
     // Only the probe bypass test sends no data
@@ -237,6 +247,10 @@ module tb;
         need(ring, "queued returns turned round", n_turn, 5);
       end
       6: need(ring, "hand-on extensions", n_merge_hand_on, 5);
+      10: begin
+        need(ring, "absorbed returns", n_absorb, 20);
+        need(ring, "re-injected returns", n_reinject, 20);
+      end
       9: begin
         need(ring, "absorbed returns", n_absorb, 20);
         need(ring, "returns taken by a GETM", n_ret_take, 20);
