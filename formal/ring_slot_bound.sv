@@ -1,6 +1,8 @@
 // Home-slot reservation on a closed subring of Stops stops: a held offer is
-// placed within 2N-1 cycles once its stop is aligned, and a snoop answer
-// within 2N-1 cycles of its request's arrival
+// placed within 2N-1 cycles once its stop is aligned, a snoop answer within
+// 2N-1 cycles of its request's arrival, and a stop that keeps its home slot
+// reserved sees an arrival that does not pass it (none, or its own message)
+// within 2N-1 cycles
 module ring_slot_bound #(
   parameter int unsigned Stops = 4
 ) (
@@ -50,6 +52,7 @@ module ring_slot_bound #(
   logic  [Stops-1:0] fire;
   logic  [Stops-1:0] aligned;
   logic  [3:0]       wait_q[Stops];
+  logic  [3:0]       passing_q[Stops];
   logic  [1:0]       answer_q[Stops];
   logic  [3:0]       answer_age_q[Stops];
 
@@ -114,6 +117,7 @@ module ring_slot_bound #(
         link_q[s]    <= '0;
         pending_q[s] <= 1'b0;
         wait_q[s]    <= '0;
+        passing_q[s] <= '0;
         answer_q[s]  <= Idle;
         answer_age_q[s] <= '0;
       end else begin
@@ -123,6 +127,7 @@ module ring_slot_bound #(
         link_q[s].hops  <= fire[s] ? 3'd1 : arriving.hops + 3'd1;
         pending_q[s]    <= pending && !fire[s];
         wait_q[s]       <= (pending && !fire[s] && aligned[s]) ? wait_q[s] + 4'd1 : '0;
+        passing_q[s]    <= (reserve_i[s] && aligned[s] && !free) ? passing_q[s] + 4'd1 : '0;
         case (answer_q[s])
           Idle:    answer_q[s] <= arrive_i[s] ? Decide : Idle;
           Decide:  answer_q[s] <= Offer;
@@ -141,14 +146,16 @@ module ring_slot_bound #(
     always_comb begin
       if (rst_ni) begin
         assert (32'(wait_q[s]) <= Bound);
+        assert (32'(passing_q[s]) <= Bound);
       end
     end
   end
 
-  // Both bounds are met exactly at stop 2
+  // The bounds are met exactly at stop 2
   always_comb begin
     if (rst_ni) begin
       cover (32'(wait_q[2]) == Bound && fire[2]);
+      cover (32'(passing_q[2]) == Bound && reserve_i[2] && g_stop[2].free);
       cover (answer_q[2] == Waiting && 32'(answer_age_q[2]) == Bound && fire[2]);
     end
   end
