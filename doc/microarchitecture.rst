@@ -96,6 +96,11 @@ Channels
      - ring stop
      - one bit each for the token and data subrings
      - none, from stage 0 and stage 1 in the same cycle
+   * - request home-slot reservation
+     - return buffer
+     - ring stop
+     - one bit
+     - none, from the entries' waiting times and the stage-0 lookup
    * - early data line
      - snoop engine
      - ring stop
@@ -484,6 +489,13 @@ Stage 0 forms them from the stop's input register and the MSHR view, and
 stage 1 from its answer decision, which puts the snoop tag compare in front
 of those two flops. The protocol chapter (section Home-slot reservation and
 the slot mark) gives the rule and the bound.
+
+The return buffer counts, for each waiting entry, the cycles since its arrival
+up to N. Once an entry has waited N cycles, the buffer asks for the request
+subring's home slot in every cycle until the entry is looked up, except in
+the cycle of its own lookup, so the slot is not kept for a further revolution.
+The request is an OR of flop compares and the stage-0 lookup, and it reaches
+only the want bit of the stop's request output register.
 
 Every valid/ready channel holds its valid and payload until accepted. The MSHR
 file raises its outbound push and its tag write only in a cycle where they are

@@ -364,14 +364,45 @@ requestor takes it (rules 1 to 3) or its home memory stop removes it. The
 memory stop removes a return only when it carries all 16 tokens.
 
 A buffered return is looked up through the snoop pipeline in a cycle with no
-request, and the lookup is a busy line like a request. The tokens are
-absorbed by an outstanding MSHR that holds P, or by the tags when the line
-is valid, holds tokens, is not leaving and has no outstanding MSHR. Otherwise
-the return is queued for re-injection towards memory. A buffer entry stays
-occupied until its re-injected return has left the stop, so the returns in an
-outbound queue never exceed the buffer entries. While it waits, a return is
-answered from as the request table says, so a GETM that passes is not left
-behind the tokens.
+request to snoop, oldest first, and the lookup is a busy line like a request.
+The tokens are absorbed by an outstanding MSHR that holds P, or by the tags
+when the line is valid, holds tokens, is not leaving and has no outstanding
+MSHR. Otherwise the return is queued for re-injection towards memory. A buffer
+entry stays occupied until its re-injected return has left the stop, so the
+returns in an outbound queue never exceed the buffer entries. While it waits,
+a return is answered from as the request table says, so a GETM that passes is
+not left behind the tokens.
+
+Cycles without a request are common, but while the other stops keep the
+request subring full a stop sees none. A return that has waited N cycles
+without a lookup therefore makes its stop reserve its home slot on the request
+subring (section Home-slot reservation and the slot mark). The slot then
+reaches the stop with no request of another stop within 2N - 1 cycles, and
+again every N cycles for as long as an overdue return waits. With R buffer
+entries (``RETURN_ENTRIES``), a return is looked up within (R + 2) x N cycles
+of its arrival: N cycles before the reservation, 2N - 1 until the first free
+cycle, and N for each older return that goes first. That is 64 cycles in the
+full-size build and 24 in the 6-stop small build, whatever the request load.
+A return that is then queued for re-injection leaves the stop like any other
+queued message (section Local order), and with nothing ahead of it within
+2N - 1 cycles, because it reserves its token-subring home slot like any ready
+message.
+
+For example, on the full-size ring stop 3 holds P and 15 tokens, and the GETM
+of stop 4 passes it just before a one-token return arrives. Stop 3 answers the
+GETM and buffers the return, which it cannot absorb. If every cycle then
+brings a request, stop 3 reserves its request home slot 16 cycles later, looks
+the return up when that slot comes back empty, and re-injects it. Stop 4
+holds P by then, so it takes the token as it passes (take rule 1) and
+completes.
+
+Pushing an overdue return into the outbound queue without a lookup would not
+give a bound. Snoop answers take the queue's push port first, and a stop that
+answers every passing request leaves no cycle for it, so the wait would depend
+on our own answers. The reserved slot needs no second push port, keeps the
+chance to absorb, and decides the return in the pipeline as before, so the
+order of our messages for its line is unchanged. It costs one request slot
+for part of a revolution, and only after a return has waited N cycles.
 
 Memory stop
 -----------
@@ -407,6 +438,15 @@ N hops (a request at its source, a response at its taker, a return at the
 next stop with buffer room), and it is back empty N cycles after the bit was
 set. A ready message therefore waits at most 2N - 1 = 31 cycles. The one
 exception is a return that finds no buffer room, which adds a revolution.
+
+A stop also reserves its request home slot when it needs a cycle with no
+request to snoop, for an overdue buffered return (section Returns). The slot
+comes back N cycles after the bit was set, empty or carrying the stop's own
+request, which the stop does not snoop. So the stop sees such a cycle within
+2N - 1 = 31 cycles of asking, and while it keeps asking the slot stays
+reserved and comes back so every N cycles. The other stops lose the slot
+between its emptying and our stop. The proof ``ring_slot_bound`` shows the
+2N - 1 bound for this case as well.
 
 A snoop answer is offered to the stop two cycles after its request arrives,
 so a home slot that passed in those two cycles would cost it a whole extra

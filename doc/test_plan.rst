@@ -834,6 +834,15 @@ reach from the ports.
 
    * - test
      - what it checks
+   * - ``snoop_engine/return_wait``
+     - A read of another agent is in the stop's input register in every cycle
+       the ring does not keep free, and returns arrive at the usual rate. The
+       bench plays the request subring and leaves the stop's home slot empty
+       a revolution after the engine reserved it. Every return must be looked
+       up within (R + 2) x N = 24 cycles of its arrival (protocol chapter,
+       Returns), and at least 10 requests per ring must be held back for the
+       reservation. With the reservation tied off, the first return misses
+       the bound.
    * - ``snoop_engine/open_burst``
      - With the ring closed, up to the open-message bound less four queued
        messages with P, more than 16 open at once and at least 100 merges.
@@ -860,6 +869,11 @@ reach from the ports.
      - Half the data offers take their line a cycle after the slot, and a
        home slot is reserved while a snooped request is in stage 0 or 1,
        both against the bench's reference model.
+   * - ``ring_stop`` random and full-load tests
+     - Agent stops reserve their request home slot at random and keep it
+       reserved until a cycle with no request to snoop, as a waiting return
+       does. At full request load such a cycle must come within 2N - 1
+       cycles.
    * - ``core_port/probe_after_hand_over``
      - A snoop's probe reaches the port after its way was handed to the evict
        unit and refilled. The new line's L1 bits are unchanged.
@@ -932,7 +946,9 @@ solver that runs out of its 300 CPU seconds is a failure.
      - An aligned stop places a held message within 2N-1 = 7 cycles, whatever
        the other stops offer or reserve, and a snoop answer within 7 cycles
        of its request's arrival when the stop reserves its home slot in the
-       arrival cycle and the next. The covers reach both waits of exactly 7.
+       arrival cycle and the next. A stop that keeps its home slot reserved
+       sees an arrival that does not pass it within 7 cycles. The covers
+       reach all three waits of exactly 7.
      - abc pdr, complete
      - pass, 2 s and 2 s
    * - ``outq_order``
