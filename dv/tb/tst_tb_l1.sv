@@ -109,6 +109,8 @@ module tst_tb_l1 #(
   longint unsigned answer_first_cycle;
   bit extra_answer_on;
   bit extra_wb_on;
+  longint unsigned probe_first_cycle;
+  longint unsigned wb_start[line_addr_t];
 
   function automatic l1_state_e state_of(line_addr_t addr);
     return state.exists(addr) ? state[addr] : L1_INVALID;
@@ -125,6 +127,24 @@ module tst_tb_l1 #(
     state[addr] = L1_INVALID;
     modified[addr] = 1'b0;
     env::l1_copy(stop, addr, 1'b0);
+  endfunction
+
+  // Written line into the writeback buffer
+  function automatic void move_to_writeback(line_addr_t addr);
+    wb_held[addr] = 1'b1;
+    wb_line[addr] = contents[addr];
+    wb_start[addr] = now + 64'(l1_wb_start_hold[stop]);
+    drop(addr);
+    wb_q.push_back(addr);
+  endfunction
+
+  // No request for a line while its writeback is under way. With early
+  // evictions a test can also hold every request until the writebacks are
+  // done and the gap it asked for has passed.
+  function automatic bit may_offer(line_addr_t addr);
+    if (wb_held.exists(addr)) return 1'b0;
+    if (l1_evict_early[stop] && wb_q.size() != 0) return 1'b0;
+    return now >= wb_last_beat_cycle[stop] + 64'(l1_wb_req_gap[stop]);
   endfunction
 
   function automatic void perform_store(line_addr_t addr);
@@ -256,8 +276,9 @@ module tst_tb_l1 #(
     bit had_copy = 1'b0;
     bit dirty = 1'b0;
     line_data_t value = '0;
+    bit had_copy_of_cache = state_of(addr) != L1_INVALID;
     env::count_cover({"probe ", probe.kind.name()});
-    if (wb_held.exists(addr)) begin
+    if (wb_held.exists(addr) && state_of(addr) == L1_INVALID) begin
       env::count_cover("probe answered from the writeback buffer");
       had_copy = 1'b1;
       dirty = 1'b1;
@@ -274,7 +295,7 @@ module tst_tb_l1 #(
       end
     end
     if (dirty) env::count_cover("probe answered dirty");
-    env::cover_probe(probe.kind, had_copy, dirty, wb_held.exists(addr));
+    env::cover_probe(probe.kind, had_copy, dirty, wb_held.exists(addr) && !had_copy_of_cache);
     answer_index = 0;
     answer_count = dirty ? 2 : 1;
     for (int beat = 0; beat < 2; beat++) begin
@@ -383,6 +404,7 @@ module tst_tb_l1 #(
       wb_held.delete();
       wb_line.delete();
       rsp_open.delete();
+      wb_start.delete();
       for (int id = 0; id < Ids; id++) table_q[id].used = 1'b0;
       req_q.delete();
       wb_q.delete();
@@ -467,7 +489,15 @@ module tst_tb_l1 #(
       if (opened && !table_q[core_rsp_i.id].done) rsp_open[table_q[core_rsp_i.id].addr] = 1'b1;
       if (probe_valid_i && !probe_announced) begin
         probe_announced = 1'b1;
+        probe_first_cycle = now;
         probes_seen++;
+        if (l1_wb_on_probe[stop] && !rsp_open.exists(probe_i.addr)) begin
+          flush_stores(probe_i.addr);
+          if (state_of(probe_i.addr) == L1_UNIQUE && modified[probe_i.addr]) begin
+            move_to_writeback(probe_i.addr);
+            env::count_cover("line moved to the writeback buffer by a probe");
+          end
+        end
         if (rsp_open.exists(probe_i.addr)) begin
           env::fail($sformatf(
                     "L1 %0d: probe for line %h while its response is open", stop, probe_i.addr));
@@ -484,7 +514,9 @@ module tst_tb_l1 #(
         probe_announced = 1'b0;
       end
       core_rsp_ready_o <= (fixed_timing || !env::chance(knob_rsp_stall)) && !rsp_hold[stop];
-      probe_ready_o <= fixed_timing || !env::chance(knob_probe_stall);
+      probe_ready_o <= (fixed_timing || !env::chance(knob_probe_stall)) &&
+          (probe_accept_hold[stop] == 0 ||
+           probe_announced && now + 1 >= probe_first_cycle + 64'(probe_accept_hold[stop]));
 
       // Granted stores, performed before any probe of their line is answered
       for (int index = store_q.size() - 1; index >= 0; index--) begin
@@ -542,6 +574,7 @@ module tst_tb_l1 #(
           void'(l1_extra_wb[stop].pop_front());
           extra_wb_on = 1'b0;
         end else if (wb_second_beat) begin
+          wb_last_beat_cycle[stop] = now;
           wb_held.delete(wb_q[0]);
           wb_line.delete(wb_q[0]);
           void'(wb_q.pop_front());
@@ -557,6 +590,7 @@ module tst_tb_l1 #(
           core_wb_o <= l1_extra_wb[stop][0];
           extra_wb_on = 1'b1;
         end else if (wb_q.size() != 0 && (!wb_second_beat || now >= wb_beat_time) &&
+            (wb_second_beat || !wb_start.exists(wb_q[0]) || now >= wb_start[wb_q[0]]) &&
             (fixed_timing || !env::chance(
                 knob_wb_gap
             ))) begin
@@ -584,7 +618,8 @@ module tst_tb_l1 #(
           table_q[id].done   = 1'b1;
           env::count_cover("queued access served by the L1");
         end
-        if (req_q.size() != 0 && (fixed_timing || !env::chance(knob_req_gap))) begin
+        if (req_q.size() != 0 && may_offer(table_q[req_q[0]].addr) &&
+            (fixed_timing || !env::chance(knob_req_gap))) begin
           automatic int unsigned id = req_q[0];
           core_req_t req;
           req = '0;
@@ -709,11 +744,10 @@ module tst_tb_l1 #(
       end
       default: begin
         if (state_of(addr) == L1_UNIQUE && modified[addr]) begin
-          wb_held[addr] = 1'b1;
-          wb_line[addr] = contents[addr];
-          drop(addr);
-          wb_q.push_back(addr);
-          while (!aborted && wb_held.exists(addr)) wait_cycle(my_epoch, aborted);
+          move_to_writeback(addr);
+          while (!aborted && !l1_evict_early[stop] && wb_held.exists(addr)) begin
+            wait_cycle(my_epoch, aborted);
+          end
         end else if (state_of(addr) != L1_INVALID) begin
           drop(addr);
         end

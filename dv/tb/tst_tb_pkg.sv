@@ -228,6 +228,24 @@ package tst_tb_pkg;
   // for the line can merge into one MSHR
   int unsigned line_jobs = 1;
 
+  // Writeback races of one L1. With l1_wb_on_probe the L1 moves a line it
+  // holds written into its writeback buffer when a probe of that line is first
+  // offered, and answers the probe from the buffer. probe_accept_hold keeps
+  // probe_ready low for that many cycles after a probe is first offered. With
+  // l1_evict_early an evict command ends once the line is in the buffer, so
+  // later commands for the line queue while its beats go out, and the L1
+  // offers no request until every writeback is done and l1_wb_req_gap cycles
+  // have passed after the last beat was accepted (0 is the next cycle).
+  // wb_last_beat_cycle notes that beat's cycle. l1_wb_start_hold delays the
+  // first beat of every writeback by that many cycles after the line entered
+  // the buffer.
+  bit [MaxStops-1:0] l1_wb_on_probe;
+  int unsigned l1_wb_start_hold[MaxStops];
+  int unsigned probe_accept_hold[MaxStops];
+  bit [MaxStops-1:0] l1_evict_early;
+  int unsigned l1_wb_req_gap[MaxStops];
+  longint unsigned wb_last_beat_cycle[MaxStops];
+
   // Statistics
   longint unsigned first_ready_cycle[MaxStops];
   int unsigned probes_seen;
