@@ -3152,5 +3152,6 @@ module tst_tb_test #(
   `include "tst_tb_tests_victim.svh"
   `include "tst_tb_tests_spec.svh"
   `include "tst_tb_tests_hold.svh"
+  `include "tst_tb_tests_lost_stores.svh"
 
 endmodule
