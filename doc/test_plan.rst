@@ -179,18 +179,19 @@ only.
      - ``make test`` (CI)
      - added by ``make regress``
    * - ``four_agents``
-     - 84 tests in Verilator, 61 of them also in the other simulator
-     - the other 23 in the other simulator, 9 more random seeds
+     - 89 tests in Verilator, 65 of them also in the other simulator
+     - the other 24 in the other simulator, 9 more random seeds
    * - ``four_agents_one_ring_no_exclusive``
-     - 48 tests in Verilator, 29 of them also in the other simulator
-     - the other 19 in the other simulator
+     - 53 tests in Verilator, 30 of them also in the other simulator
+     - the other 23 in the other simulator
    * - ``four_agents_one_ring``, ``four_agents_no_exclusive``
      - 41 and 40 tests in the other simulator
      - every test in Verilator, the 8 spec-level sweeps, 9 more random seeds
    * - ``full_ring``
      - ``read_miss``, ``sharing`` and ``all_writers`` in the other simulator
      - ``snoop_latency``, ``snoop_probe_latency``, ``hold_behind_data``,
-       ``hold_bound`` and ``slot_use`` (never in Verilator)
+       ``hold_bound``, ``slot_use`` and the five writeback and hand-on race
+       tests (never in Verilator)
    * - ``full_ring_small``, ``one_agent``
      - every test in the other simulator
      - every test in Verilator
@@ -255,6 +256,11 @@ The bounded-hold tests were added to the lists after these figures were
 taken. Their runs in the other simulator in CI took 218 CPU s more (the
 longest ``full_ring_small/hold_bound``, 81), and their Verilator runs were
 not measured yet, so the set now needs about 4,050 CPU s (68 minutes).
+The five writeback and hand-on race tests came later still. In
+``four_agents_one_ring_no_exclusive`` their Verilator runs take 15 CPU s
+together (the longest ``dirty_prio_after_downgrade``, 5), and their runs in the
+other simulator in CI take about 70 CPU s over both four-agent directories,
+measured on the loaded machine.
 
 The whole of ``.ci/run`` was then run on clean clones of this
 version, each with an empty ``HOME`` and pinned with ``taskset`` to cores of
@@ -762,6 +768,53 @@ Four agents (``dv/top/four_agents``)
      - Stop 0's GETS leaves at most 2N cycles after the last data answer of
        its group that left before it (protocol chapter, Local order), and at
        least one round holds it behind an answer. The wait is printed.
+   * - ``dirty_prio_after_downgrade``
+     - Stop 1 stores a line from memory and its L1 keeps it written. A read
+       from stop 0 and a write from stop 4 pass stop 1 with the GETM -12 to
+       +24 cycles from the GETS, and stop 1's L1 answers each probe 6 cycles
+       late. Also in ``four_agents_one_ring_no_exclusive``.
+     - No agent sends a data message with P clean while a store has not yet
+       reached memory (protocol chapter, Line state), and stop 1 answered
+       both requests in at least one round.
+   * - ``wb_after_probe_answer``
+     - Stop 1's L1 sends two read-unique requests for a line. After the first
+       store the invalidation for the second arrives, and the L1 moves the
+       line into its writeback buffer and answers from there, with the beats
+       0 to 12 cycles later. The second grant is stored too, and stop 0 reads
+       the line at once or 24 cycles later. Also in
+       ``four_agents_one_ring_no_exclusive``.
+     - Stop 0's read draws a probe of stop 1's L1 that finds the copy, every
+       load sees the second store, the line goes home with it and a load from
+       memory sees it.
+   * - ``upgrade_after_wb_probe``
+     - Stop 1's L1 holds a shared copy of a line that stop 3 wrote, and
+       offers two upgrades 13 to 21 cycles apart. Stop 0 reads 10 to 18
+       cycles after the first, so the hand-on to it needs a downgrade, which
+       the L1 takes 10 cycles late after moving the line into its writeback
+       buffer. Also in ``four_agents_one_ring_no_exclusive``.
+     - An upgrade answered after a probe collected the copy carries two data
+       beats, every load sees the last store, also after the line went home,
+       and at least one round has such a probe.
+   * - ``hand_on_passed_by_getm``
+     - Stop 3 reads a line from memory stop 2 with stop 1's read recorded, so
+       it owes stop 1 a hand-on of 14 tokens, which waits behind data slots
+       that the memory stop fills or behind a downgrade answered 20 cycles
+       late. Stop 4 stores 0 or 8 cycles after stop 3's grant, and stop 0
+       reads once the GETM has passed stop 3, with the hand-on let go 0 to 4
+       cycles after stop 0's request came back. Also in
+       ``four_agents_one_ring_no_exclusive``.
+     - A data message without P that stop 3 sends towards an fdest beyond
+       stop 4 three or more cycles after the GETM passed it carries
+       store-pending (protocol chapter, Messages), at least one round sends
+       one, and every operation completes within 3,000 cycles.
+   * - ``hit_after_writeback``
+     - Stop 0's L1 writes a line back and reads it again, the read offered 1
+       to 8 cycles after the last writeback beat was accepted, and then the
+       same with a read of another line. Also in
+       ``four_agents_one_ring_no_exclusive``.
+     - Every read is a hit with its first beat exactly 8 cycles after
+       acceptance (interface chapter, L1 requests), and the read was offered
+       at the intended offset.
 
 Every error test checks ``ERR_STATUS`` at the recording stop and at no other,
 ``ERR_CAPTURE``, ``ERR_ADDR_LO`` and ``ERR_ADDR_HI``, ``irq_o`` under
@@ -821,6 +874,14 @@ Full ring (``dv/top/full_ring``)
 tests (``snoop_latency``, ``snoop_probe_latency``, ``hold_behind_data``,
 ``hold_bound`` and ``slot_use``) run in ``full_ring_small`` only, because each
 takes one to several minutes at full size. ``full_ring`` runs them in ``make regress``.
+
+``make regress`` also runs ``dirty_prio_after_downgrade``,
+``wb_after_probe_answer``, ``upgrade_after_wb_probe``,
+``hand_on_passed_by_getm`` and ``hit_after_writeback`` of the four-agent ring
+in ``full_ring``, where the reader and writer of the first test are stops 14
+and 13 and the line's home is stop 7, the second test reads from stop 14, and
+the hand-on goes from stop 8 to stop 6 past the writer at stop 9. Each takes
+1 to 8 CPU minutes there.
 
 Unit testbenches
 ----------------
