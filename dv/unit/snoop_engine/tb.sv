@@ -155,7 +155,7 @@ module tb;
 
     $display("longest wait of a return for its lookup: %0d and %0d cycles",
              g_ring[0].u_harness.max_ret_wait, g_ring[1].u_harness.max_ret_wait);
-    if (test == 10) begin
+    if (test == 11) begin
       $display("requests held back for a reserved slot: %0d and %0d", g_ring[0].u_harness.n_kept,
                g_ring[1].u_harness.n_kept);
       need(0, "requests held back for a reserved slot", g_ring[0].u_harness.n_kept, 10);
