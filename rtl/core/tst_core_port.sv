@@ -95,7 +95,6 @@ module tst_core_port #(
   localparam int unsigned ReqEntries = 4;
   localparam int unsigned HitEntries = 6;
   localparam int unsigned WbEntries = 2;
-  localparam int unsigned ProbeEntries = 4;
   localparam int unsigned CreditBits = $clog2(HitEntries + 1);
 
   logic wb_lookup_valid;

@@ -458,6 +458,10 @@ package tst_pkg;
 
   localparam int unsigned Probers = 4;
 
+  // Probes held from their take until their L1 bits are written, answered and
+  // written in one order. The snoop engine's dirty-line records rely on it.
+  localparam int unsigned ProbeEntries = 4;
+
   // A prober names each of its probes, and the done pulse returns the name.
   // The widest name is an MSHR index.
   localparam int unsigned ProbeTagBits = MshrIdxBits;
