@@ -219,8 +219,30 @@ module tst_snoop_pipe #(
     has_line = |way_hit;
   end
 
+  // A victim entry takes the line's tokens before the evict unit's tag write
+  // lands, so the tags hold none of a line that any entry holds, whatever they
+  // show. The hit pipeline hands over no victim whose line is in stage 0 or 1,
+  // so the view of stage 0 is recent enough.
+  logic s0_victim_line;
+  logic s1_victim_line;
+
+  always_comb begin
+    s0_victim_line = 1'b0;
+    for (int i = 0; i < Victims; i++) begin
+      s0_victim_line |= victim_view_i[i].valid && (victim_view_i[i].addr == s0_addr);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_victim_line <= 1'b0;
+    end else begin
+      s1_victim_line <= s0_valid && s0_victim_line;
+    end
+  end
+
   logic holder;
-  assign holder = has_line && (st.tokens != '0);
+  assign holder = has_line && (st.tokens != '0) && !s1_victim_line;
 
   // Victim entry, unless an earlier snoop already claimed it
   logic        [Victims-1:0] victim_hit;
@@ -546,6 +568,10 @@ module tst_snoop_pipe #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     push_valid_o && push_o.probe |-> victim_line == '0)
   else $error("tst_snoop_pipe: probe of line %h decided while a victim entry holds it", s1_addr);
+
+  a_absorb_not_victim :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) absorb |-> victim_line == '0)
+  else $error("tst_snoop_pipe: return absorbed into line %h, which a victim entry holds", s1_addr);
 
   a_one_victim_per_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s1_valid |-> $onehot0(victim_hit))
