@@ -145,6 +145,7 @@ module tst_snoop_engine #(
   logic             evict_live;
   logic             evict_queue_ready;
   error_event_t     pipe_error;
+  busy_line_t       [DirtyLines-1:0] dirty_lines;
 
   tst_snoop_pipe #(
     .CFG           (CFG),
@@ -171,6 +172,7 @@ module tst_snoop_engine #(
     .victim_view_i     (victim_view_i),
     .victim_claim_o    (victim_claim_o),
     .victim_pushed_i   (victim_pushed),
+    .dirty_lines_i     (dirty_lines),
     .ret_entries_i     (ret_entries),
     .ret_head_valid_i  (ret_head_valid),
     .ret_head_idx_i    (ret_head_idx),
@@ -272,6 +274,7 @@ module tst_snoop_engine #(
     .probe_o            (probe_o),
     .probe_ready_i      (probe_ready_i),
     .probe_done_i       (probe_done_i),
+    .dirty_lines_o      (dirty_lines),
     .data_rd_o          (data_rd_o),
     .data_rd_i          (data_rd_i),
     .tok_inject_valid_o (tok_inject_valid_o),

@@ -17,7 +17,8 @@ module tst_snoop_pipe #(
   localparam int unsigned       Returns        = CFG.RETURN_ENTRIES,
   localparam int unsigned       RetIdxBits     = tst_snoop_pkg::RetIdxBits,
   localparam int unsigned       OpenEntries    = tst_snoop_pkg::open_table_size(CFG),
-  localparam int unsigned       OpenIdxBits    = tst_snoop_pkg::OpenIdxBits
+  localparam int unsigned       OpenIdxBits    = tst_snoop_pkg::OpenIdxBits,
+  localparam int unsigned       DirtyLines     = tst_snoop_pkg::DirtyLines
 ) (
   input  logic                                                 clk_i,
   input  logic                                                 rst_ni,
@@ -41,6 +42,8 @@ module tst_snoop_pipe #(
   input  tst_pkg::victim_view_t     [         CFG.VICTIMS-1:0] victim_view_i,
   output tst_pkg::victim_event_t                               victim_claim_o,
   input  tst_pkg::victim_event_t                               victim_pushed_i,
+  // lines a dirty L1 answer made dirty, from the issue window
+  input  tst_pkg::busy_line_t       [          DirtyLines-1:0] dirty_lines_i,
   // return buffer
   input  return_entry_t             [             Returns-1:0] ret_entries_i,
   input  logic                                                 ret_head_valid_i,
@@ -413,6 +416,17 @@ module tst_snoop_pipe #(
   assign absorb_over = absorb && (absorb_sum > FullTokens);
   assign overflow    = gather_over || absorb_over;
 
+  // A dirty L1 answer reaches the tags some cycles after the issue window
+  // sees it
+  logic dirty_pending;
+
+  always_comb begin
+    dirty_pending = 1'b0;
+    for (int k = 0; k < DirtyLines; k++) begin
+      dirty_pending |= dirty_lines_i[k].valid && (dirty_lines_i[k].addr == s1_addr);
+    end
+  end
+
   // Outbound descriptor
   always_comb begin
     push_valid_o     = send || reinject;
@@ -442,7 +456,7 @@ module tst_snoop_pipe #(
         push_o.victim_wait    = 1'b1;
         push_o.victim_release = 1'b1;
       end else if (from_tag) begin
-        push_o.desc.dirty    = give_prio && st.dirty;
+        push_o.desc.dirty    = give_prio && (st.dirty || dirty_pending);
         push_o.desc.data_src = st.prio ? SRC_ARRAY : SRC_NONE;
         push_o.desc.free_way = st.prio && !copy;
       end

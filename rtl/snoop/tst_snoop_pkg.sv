@@ -20,6 +20,11 @@ package tst_snoop_pkg;
   // Lines read from the data array and not yet injected
   localparam int unsigned DataBuffers = 2;
 
+  // Lines a dirty L1 answer made dirty here, kept until the tags show it. A
+  // record is dropped for a newer one only after that many newer answers, by
+  // which time the probe service has written the older answer's tag.
+  localparam int unsigned DirtyLines = tst_pkg::ProbeEntries;
+
   typedef logic [PoolIdxBits-1:0] pool_idx_t;
   typedef logic [OpenIdxBits-1:0] open_idx_t;
 

@@ -38,6 +38,7 @@ module tst_snoop_pool #(
   // and the tag is a slot index
   input  tst_pkg::probe_done_t                                      probe_done_i,
   /* verilator lint_on UNUSEDSIGNAL */
+  output tst_pkg::busy_line_t       [tst_snoop_pkg::DirtyLines-1:0] dirty_lines_o,
   // data array
   output tst_pkg::data_snoop_read_t                                 data_rd_o,
   input  tst_pkg::line_data_t                                       data_rd_i,
@@ -127,6 +128,15 @@ module tst_snoop_pool #(
   logic             [FreeCntBits-1:0]            free_cnt_q;
 
   victim_event_t                                 release_q;
+
+  // Dirty L1 answers: the lines they made dirty, and the queued messages with
+  // P that were decided before the answer
+  localparam int unsigned DirtyLines = tst_snoop_pkg::DirtyLines;
+  localparam int unsigned OpenSlots = 2 ** tst_snoop_pkg::OpenIdxBits;
+
+  busy_line_t       [ DirtyLines-1:0]            dirty_q;
+  busy_line_t                                    mark_q;
+  logic             [  OpenSlots-1:0]            open_dirty_q;
 
   // Occupancy
   always_comb begin
@@ -279,7 +289,8 @@ module tst_snoop_pool #(
     data_inject_o.addr          = head_desc.desc.addr;
     data_inject_o.tokens        = head_desc.desc.tokens;
     data_inject_o.prio          = head_desc.desc.prio;
-    data_inject_o.dirty         = head_desc.desc.dirty;
+    data_inject_o.dirty         = head_desc.desc.dirty ||
+        (head_desc.open_valid && head_desc.desc.prio && open_dirty_q[head_desc.open_idx]);
     data_inject_o.store_pending = head_desc.desc.store_pending;
     data_inject_o.fdest         = head_desc.desc.fdest;
     data_inject_o.dest          = head_desc.desc.dest;
@@ -446,6 +457,57 @@ module tst_snoop_pool #(
   assign ret_left_idx_o   = tok_desc.ret_idx;
   assign victim_release_o = release_q;
 
+  // Dirty L1 answers. The answer's line is recorded until a message with P of
+  // the line leaves, or until newer answers push the record out, and stage 1
+  // ORs the record into the dirty bit of what it decides while the tags may
+  // still miss the answer. A message with P decided before the answer takes
+  // it from its open entry, which is marked a cycle later so that an entry
+  // pushed in the answer's cycle is marked too.
+  localparam int unsigned DirtyIdxBits = (DirtyLines > 1) ? $clog2(DirtyLines) : 1;
+
+  logic                          dirty_answer;
+  line_addr_t                    dirty_addr;
+  logic                          prio_left;
+  logic       [DirtyIdxBits-1:0] dirty_end;
+  busy_line_t [  DirtyLines-1:0] dirty_d;
+
+  assign dirty_answer  = probe_done_i.valid && probe_done_i.dirty;
+  assign dirty_addr    = desc_q[answered].desc.addr;
+  assign prio_left     = data_go && head_desc.desc.prio;
+  assign dirty_lines_o = dirty_q;
+
+  always_comb begin
+    dirty_d = dirty_q;
+    for (int k = 0; k < DirtyLines; k++) begin
+      if (prio_left && (dirty_q[k].addr == head_desc.desc.addr)) begin
+        dirty_d[k].valid = 1'b0;
+      end
+    end
+
+    // Newest first: the shift stops at the line's own record or a free one,
+    // and drops the oldest otherwise
+    dirty_end = DirtyIdxBits'(DirtyLines - 1);
+    for (int k = DirtyLines - 1; k >= 0; k--) begin
+      if (!dirty_d[k].valid) begin
+        dirty_end = DirtyIdxBits'(k);
+      end
+    end
+    for (int k = DirtyLines - 1; k >= 0; k--) begin
+      if (dirty_d[k].valid && (dirty_d[k].addr == dirty_addr)) begin
+        dirty_end = DirtyIdxBits'(k);
+      end
+    end
+    if (dirty_answer) begin
+      for (int k = DirtyLines - 1; k > 0; k--) begin
+        if (DirtyIdxBits'(k) <= dirty_end) begin
+          dirty_d[k] = dirty_d[k-1];
+        end
+      end
+      dirty_d[0].valid = 1'b1;
+      dirty_d[0].addr  = dirty_addr;
+    end
+  end
+
   logic buf_push;
   logic buf_pop;
   assign buf_pop  = data_go && (buf_cnt_q != '0);
@@ -475,6 +537,9 @@ module tst_snoop_pool #(
       free_cnt_q   <= '0;
       release_q    <= '0;
       sent_early_q <= 1'b0;
+      dirty_q      <= '0;
+      mark_q       <= '0;
+      open_dirty_q <= '0;
     end else begin
       sent_early_q <= data_go && head_early;
 
@@ -513,6 +578,21 @@ module tst_snoop_pool #(
         probe_wait_q[answered] <= 1'b0;
         if (probe_done_i.dirty && desc_q[answered].desc.prio) begin
           desc_q[answered].desc.dirty <= 1'b1;
+        end
+      end
+
+      // Dirty lines, and the open entries of messages with P they reach
+      dirty_q      <= dirty_d;
+      mark_q.valid <= dirty_answer;
+      mark_q.addr  <= dirty_addr;
+      for (int i = 0; i < OpenEntries; i++) begin
+        if (mark_q.valid && open_entries_i[i].valid &&
+            (open_entries_i[i].kind == tst_snoop_pkg::OPEN_PRIO) &&
+            (open_entries_i[i].addr == mark_q.addr)) begin
+          open_dirty_q[i] <= 1'b1;
+        end
+        if (open_free_o[i]) begin
+          open_dirty_q[i] <= 1'b0;
         end
       end
 
@@ -674,6 +754,49 @@ module tst_snoop_pool #(
     data_inject_valid_o |-> data_inject_o.tokens != '0 && data_inject_o.tokens <= 5'd16 &&
                             (!data_inject_o.dirty || data_inject_o.prio))
   else $error("tst_snoop_pool: malformed data message for line %h", data_inject_o.addr);
+
+  // Lines a dirty L1 answer made dirty here and whose P has not left since
+  line_addr_t made_dirty_q[$];
+  logic       head_made_dirty;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      made_dirty_q.delete();
+    end else begin
+      if (prio_left) begin
+        for (int i = made_dirty_q.size() - 1; i >= 0; i--) begin
+          if (made_dirty_q[i] == head_desc.desc.addr) made_dirty_q.delete(i);
+        end
+      end
+      if (dirty_answer) begin
+        made_dirty_q.push_back(dirty_addr);
+      end
+    end
+  end
+
+  always_comb begin
+    head_made_dirty = 1'b0;
+    foreach (made_dirty_q[i]) begin
+      if (made_dirty_q[i] == head_desc.desc.addr) head_made_dirty = 1'b1;
+    end
+  end
+
+  a_prio_leaves_dirty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    data_go && data_inject_o.prio && head_made_dirty |-> data_inject_o.dirty)
+  else $error("tst_snoop_pool: line %h leaves clean after a dirty L1 answer", data_inject_o.addr);
+
+  // A message with P of a line never leaves in the cycle of a dirty answer for
+  // that line, nor in the next unless the answer was its own
+  a_no_prio_left_at_dirty_answer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dirty_answer && prio_left |-> dirty_addr != head_desc.desc.addr)
+  else $error("tst_snoop_pool: line %h leaves with P in the cycle of its dirty answer", dirty_addr);
+
+  a_no_prio_left_before_mark :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mark_q.valid && prio_left && (mark_q.addr == head_desc.desc.addr) |-> head_desc.desc.dirty)
+  else $error("tst_snoop_pool: line %h leaves before its open entry is marked dirty", mark_q.addr);
 
   a_one_line_at_a_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
