@@ -31,6 +31,8 @@ module snoop_harness #(
   localparam int TestRandom = 7;
   localparam int TestOpenBurst = 8;
   localparam int TestOverflow = 9;
+  localparam int TestDirtyRace = 10;
+  localparam int TestVictimReturn = 11;
 
   localparam int unsigned Lines = 48;
   localparam int unsigned Sets = CFG.SETS;
@@ -171,6 +173,8 @@ module snoop_harness #(
     int         version;
     logic       push_pending;
     logic       l1_writable;
+    // A dirty L1 answer made the line dirty here and its P has not left since
+    logic       answer_dirty;
   } line_t;
 
   typedef struct {
@@ -317,6 +321,14 @@ module snoop_harness #(
   logic             claimed              [        Victims];
   int               l1_line_q            [              $];
   logic             l1_down_q            [              $];
+  logic             l1_dirty_q           [              $];
+  int               l1_due_q             [              $];
+  int               inval_line_q         [              $];
+  int               inval_due_q          [              $];
+  int               n_dirty_marked;
+  int               n_dirty_window;
+  int               n_prio_dirty;
+  int               n_victim_return;
   int               dir_step;
   int               dir_line;
   int               next_slot;
@@ -473,14 +485,14 @@ module snoop_harness #(
     lines[line].present     = (tokens != 0) || prio;
     lines[line].tokens      = tokens;
     lines[line].prio        = prio;
-    lines[line].dirty       = dirty;
+    lines[line].dirty       = dirty || (prio && lines[line].answer_dirty);
     lines[line].l1p         = l1p;
     lines[line].l1u         = l1u;
     lines[line].l1_writable = l1u;
     tag_mem[lines[line].set][lines[line].way].addr             <= lines[line].addr;
     tag_mem[lines[line].set][lines[line].way].state.tokens     <= 5'(tokens);
     tag_mem[lines[line].set][lines[line].way].state.prio       <= prio;
-    tag_mem[lines[line].set][lines[line].way].state.dirty      <= dirty;
+    tag_mem[lines[line].set][lines[line].way].state.dirty      <= lines[line].dirty;
     tag_mem[lines[line].set][lines[line].way].state.l1_present <= l1p;
     tag_mem[lines[line].set][lines[line].way].state.l1_unique  <= l1u;
   endtask
@@ -624,6 +636,9 @@ module snoop_harness #(
         n_absorb++;
       end else begin
         n_reinject++;
+        for (int i = 0; i < Victims; i++) begin
+          if (victims[i].valid && victims[i].line == line) n_victim_return++;
+        end
         id = new_msg(line, home(line), home(line), rets[idx].tokens, 1'b0, 1'b0, 1'b0, 1'b0);
         msgs[id].turn = 1'b1;
         msgs[id].ret_id = rets[idx].id;
@@ -748,6 +763,10 @@ module snoop_harness #(
           n_claim_on_offer++;
         end
       end
+      if (id >= 0 && msgs[id].prio && msgs[id].dirty && !msgs[id].from_victim &&
+          !tag_mem[lines[line].set][lines[line].way].state.dirty) begin
+        n_dirty_window++;
+      end
       if (id >= 0) begin
         msgs[id].mergeable = msgs[id].prio;
         msgs[id].answer    = 1'b1;
@@ -842,6 +861,8 @@ module snoop_harness #(
            msgs[id].sp
            ));
     end
+    if (is_data && msgs[id].prio && msgs[id].dirty) n_prio_dirty++;
+    if (is_data && msgs[id].prio) lines[line].answer_dirty = 1'b0;
     if (is_data) begin
       line_data_t want;
       want = msgs[id].from_victim ? msgs[id].victim_data : line_content(line, lines[line].version);
@@ -955,6 +976,7 @@ module snoop_harness #(
     for (int i = 0; i < Lines; i++) begin
       line_q[i].delete();
       lines[i].push_pending = 1'b0;
+      lines[i].answer_dirty = 1'b0;
     end
     for (int m = 0; m < Mshrs; m++) mshrs[m] = '{default: 0};
     for (int v = 0; v < Victims; v++) begin
@@ -967,6 +989,10 @@ module snoop_harness #(
     s1_op = empty_op();
     l1_line_q.delete();
     l1_down_q.delete();
+    l1_dirty_q.delete();
+    l1_due_q.delete();
+    inval_line_q.delete();
+    inval_due_q.delete();
     sched_cycle.delete();
     sched_line.delete();
     sched_kind.delete();
@@ -1403,7 +1429,7 @@ module snoop_harness #(
         probe_due_q.delete(answer_pick);
         probe_tag_q.delete(answer_pick);
         // Only an L1 that still holds the line unique can answer dirty
-        dirty = lines[msgs[id].line].l1_writable && 1'(rnd(0, 1));
+        dirty = lines[msgs[id].line].l1_writable && (1'(rnd(0, 1)) || test_i == TestDirtyRace);
         lines[msgs[id].line].l1_writable = 1'b0;
         if (trace)
           $display(
@@ -1413,15 +1439,26 @@ module snoop_harness #(
             msgs[id].line,
             dirty
           );
+        // The stored line is dirty here from now on, and a message with P
+        // carries the dirty bit as it is when it leaves
         if (dirty) begin
           lines[msgs[id].line].version++;
-          if (msgs[id].prio) msgs[id].dirty = 1'b1;
+          lines[msgs[id].line].dirty = 1'b1;
+          lines[msgs[id].line].answer_dirty = 1'b1;
+          for (int k = 0; k < line_q[msgs[id].line].size(); k++) begin
+            int q;
+            q = line_q[msgs[id].line][k];
+            if (msgs[q].prio && !msgs[q].dirty && q != id) n_dirty_marked++;
+            if (msgs[q].prio) msgs[q].dirty = 1'b1;
+          end
         end
         msgs[id].probe_done = 1'b1;
         msgs[id].probe_cycle = cycle + 1;
         msgs[id].alone_at_answer = pending_msgs(1'b0) == 1;
         l1_line_q.push_back(msgs[id].line);
         l1_down_q.push_back(msgs[id].probe_down);
+        l1_dirty_q.push_back(dirty && msgs[id].probe_down);
+        l1_due_q.push_back(cycle + rnd(0, l1_delay_max()));
         probe_done <= '{valid: 1'b1, tag: tag, had_copy: 1'b1, dirty: dirty};
       end
 
@@ -1538,24 +1575,38 @@ module snoop_harness #(
         data_ready <= stop_i || (rnd(0, 99) < rate_ready);
       end
     endcase
-    probe_ready <= stop_i || (test_i == TestLatency) || (test_i == TestProbeBypass) || 1'(rnd(
+    probe_ready <= (stop_i || (test_i == TestLatency) || (test_i == TestProbeBypass) || 1'(rnd(
       0, 3
-    ) != 0);
+    ) != 0)) && (probe_answer_q.size() + l1_line_q.size() < int'(ProbeEntries));
     probe_hold <= !stop_i && (test_i == TestProbeBypass) && (cycle % 40) < 25;
 
-    // L1 bits the core port clears after a probe
-    for (int i = l1_line_q.size() - 1; i >= 0; i--) begin
-      if (!line_busy(l1_line_q[i]) && !(s0_op.valid && s0_op.line == l1_line_q[i])) begin
+    // L1 bits the core port writes after a probe, in answer order, and the
+    // dirty bit of a dirty downgrade. The probe service holds no more than
+    // ProbeEntries probes from their take to this write.
+    if (l1_line_q.size() != 0 && l1_due_q[0] <= cycle && !line_busy(l1_line_q[0]) &&
+        !(s0_op.valid && s0_op.line == l1_line_q[0])) begin
+      int line;
+      line = l1_line_q.pop_front();
+      lines[line].l1u = 1'b0;
+      tag_mem[lines[line].set][lines[line].way].state.l1_unique <= 1'b0;
+      if (!l1_down_q.pop_front()) begin
+        lines[line].l1p = 1'b0;
+        tag_mem[lines[line].set][lines[line].way].state.l1_present <= 1'b0;
+      end
+      if (l1_dirty_q.pop_front()) begin
+        tag_mem[lines[line].set][lines[line].way].state.dirty <= 1'b1;
+      end
+      void'(l1_due_q.pop_front());
+    end
+
+    // The evict unit's tag write, some cycles after it took the victim
+    for (int i = inval_line_q.size() - 1; i >= 0; i--) begin
+      if (inval_due_q[i] <= cycle) begin
         int line;
-        line = l1_line_q[i];
-        lines[line].l1u = 1'b0;
-        tag_mem[lines[line].set][lines[line].way].state.l1_unique <= 1'b0;
-        if (!l1_down_q[i]) begin
-          lines[line].l1p = 1'b0;
-          tag_mem[lines[line].set][lines[line].way].state.l1_present <= 1'b0;
-        end
-        l1_line_q.delete(i);
-        l1_down_q.delete(i);
+        line = inval_line_q[i];
+        tag_mem[lines[line].set][lines[line].way].state <= '0;
+        inval_line_q.delete(i);
+        inval_due_q.delete(i);
       end
     end
 
@@ -1584,6 +1635,8 @@ module snoop_harness #(
         TestOverflow:    stim_random(30, 1'b0);
         TestHandOn:      stim_random(50, 1'b0);
         TestOpenBurst:   stim_open_burst();
+        TestDirtyRace:   stim_dirty_race();
+        TestVictimReturn: stim_victim_return();
         default:         stim_random(rate_req, 1'b0);
       endcase
     end
@@ -1595,7 +1648,7 @@ module snoop_harness #(
     logic empty;
     empty = free_q_addr.size() == 0 && probe_q.size() == 0 && probe_answer_q.size() == 0 &&
             !mshr_out_valid && !evict_out_valid && rets.size() == 0 && !s0_op.valid &&
-            l1_line_q.size() == 0 && !ret.valid && !ret_want;
+            l1_line_q.size() == 0 && inval_line_q.size() == 0 && !ret.valid && !ret_want;
     for (int i = 0; i < Lines; i++) empty = empty && line_q[i].size() == 0;
     for (int v = 0; v < Victims; v++) begin
       if (victims[v].valid && victims[v].claimed && !victims[v].prepared) begin
@@ -1630,7 +1683,8 @@ module snoop_harness #(
     int   line;
     logic quiet_test;
     logic full;
-    quiet_test = (test_i == TestLatency) || (test_i == TestProbeBypass) || (test_i == TestBasic);
+    quiet_test = (test_i == TestLatency) || (test_i == TestProbeBypass) || (test_i == TestBasic) ||
+                 (test_i == TestDirtyRace) || (test_i == TestVictimReturn);
     // Keep within the protocol bound and the open-message table
     full = pending_msgs(1'b0) > QueueLimit || pending_msgs(1'b1) >= prio_limit();
 
@@ -1710,33 +1764,7 @@ module snoop_harness #(
       end else if (!quiet_test && rnd(0, 199) < 2) begin
         line = pick_line();
         if (line >= 0 && line_quiet(line) && lines[line].present && lines[line].tokens != 0) begin
-          victims[v] = '{
-            valid: 1'b1,
-            unsent: 1'b1,
-            prepared: 1'b0,
-            claimed: 1'b0,
-            pushed: 1'b0,
-            line: line,
-            tokens: lines[line].tokens,
-            prio: lines[line].prio,
-            dirty: lines[line].dirty,
-            timer: rnd(0, 20),
-            data: line_content(line, lines[line].version)
-          };
-          victim_view[v] <= '{
-            valid: 1'b1,
-            unsent: 1'b1,
-            prepared: 1'b0,
-            addr: lines[line].addr,
-            way: 3'(lines[line].way),
-            state: '{
-              tokens: 5'(lines[line].tokens),
-              prio: lines[line].prio,
-              dirty: lines[line].dirty,
-              default: 0
-            }
-          };
-          install(line, 0, 1'b0, 1'b0, 1'b0, 1'b0);
+          take_victim(v, line);
         end
       end
     end
@@ -1768,6 +1796,48 @@ module snoop_harness #(
       line = pick_line();
       if (line >= 0 && line_quiet(line) && !lines[line].present) install_random(line);
     end
+  endtask
+
+  // The evict unit takes the line's tokens at once and writes its way invalid
+  // in the tags a few cycles later, before the entry is prepared
+  task automatic take_victim(int v, int line);
+    int delay;
+    delay = rnd(1, 4);
+    victims[v] = '{
+      valid: 1'b1,
+      unsent: 1'b1,
+      prepared: 1'b0,
+      claimed: 1'b0,
+      pushed: 1'b0,
+      line: line,
+      tokens: lines[line].tokens,
+      prio: lines[line].prio,
+      dirty: lines[line].dirty,
+      timer: delay + rnd(0, 20),
+      data: line_content(line, lines[line].version)
+    };
+    victim_view[v] <= '{
+      valid: 1'b1,
+      unsent: 1'b1,
+      prepared: 1'b0,
+      addr: lines[line].addr,
+      way: 3'(lines[line].way),
+      state: '{
+        tokens: 5'(lines[line].tokens),
+        prio: lines[line].prio,
+        dirty: lines[line].dirty,
+        default: 0
+      }
+    };
+    lines[line].present     = 1'b0;
+    lines[line].tokens      = 0;
+    lines[line].prio        = 1'b0;
+    lines[line].dirty       = 1'b0;
+    lines[line].l1p         = 1'b0;
+    lines[line].l1u         = 1'b0;
+    lines[line].l1_writable = 1'b0;
+    inval_line_q.push_back(line);
+    inval_due_q.push_back(cycle + delay);
   endtask
 
   // A completing MSHR: a reads-only hand-on, or everything onwards
@@ -1811,6 +1881,15 @@ module snoop_harness #(
     if (pending_msgs(1'b1) >= prio_limit() + 2 && draws_prio(line, kind)) return;
     drive_request(line, kind, (rnd(0, 31) == 0) ? int'(StopId) : pick_source());
   endtask
+
+  // Cycles the core port may take to write the L1 bits after an answer
+  function automatic int l1_delay_max();
+    case (test_i)
+      TestLatency, TestProbeBypass: return 0;
+      TestDirtyRace: return 8;
+      default: return 3;
+    endcase
+  endfunction
 
   function automatic int prio_limit();
     return (test_i == TestOpenBurst) ? BurstLimit : PrioLimit;
@@ -1859,6 +1938,60 @@ module snoop_harness #(
     drive_request(line, kind, pick_source());
     if (dir_step % 2 == 0) schedule(cycle + 3, line, (kind + 1) % 3);
     dir_step++;
+  endtask
+
+  // A GETS that downgrades a stored line in the L1, which answers dirty, and a
+  // GETM 1 to 24 cycles later that draws P: before the answer, while the tags
+  // do not show it yet, or after
+  task automatic stim_dirty_race();
+    int line;
+    int round;
+    if ((cycle % 48) != 0) return;
+    round = cycle / 48;
+    line  = round % Lines;
+    if (!line_quiet(line) || tokens_here(line) != 0 || lines[line].present) return;
+    install(line, 16, 1'b1, 1'b0, 1'b1, 1'b1);
+    drive_request(line, 0, pick_source());
+    schedule(cycle + 1 + (round % 24), line, 1);
+  endtask
+
+  // A line with P and 15 tokens goes to a victim entry, and a one-token return
+  // of the line arrives while the tags still show the 15. A GETS then draws
+  // the victim's P.
+  task automatic stim_victim_return();
+    int line;
+    int round;
+    int v;
+    round = cycle / 40;
+    line  = round % Lines;
+    case (cycle % 40)
+      0: if (line_quiet(line) && tokens_here(line) == 0 && !lines[line].present) begin
+        install(line, 15, 1'b1, 1'(round % 2), 1'b0, 1'b0);
+      end
+      2: begin
+        v = -1;
+        for (int i = Victims - 1; i >= 0; i--) begin
+          if (!victims[i].valid && !victim_view[i].valid) v = i;
+        end
+        if (v >= 0 && !ret_want && line_quiet(line) && lines[line].present &&
+            lines[line].tokens == 15) begin
+          take_victim(v, line);
+          ret_tokens = 1;
+          ret_line   = line;
+          ret_want <= 1'b1;
+          ret_msg <= '{
+            valid: 1'b1,
+            addr: lines[line].addr,
+            tokens: 5'd1,
+            fdest: 4'(home(line)),
+            dest: 4'(home(line)),
+            default: 0
+          };
+        end
+      end
+      30: if (!lines[line].push_pending) drive_request(line, 0, pick_source());
+      default: ;
+    endcase
   endtask
 
   // A snoop that needs the L1, then one that does not; the second must not wait
@@ -1925,6 +2058,10 @@ module snoop_harness #(
     n_same_line = 0;
     n_own = 0;
     n_first_access = 0;
+    n_dirty_marked = 0;
+    n_dirty_window = 0;
+    n_prio_dirty = 0;
+    n_victim_return = 0;
     n_queued_group = 0;
     n_flip = 0;
     n_left_old_epoch = 0;

@@ -75,6 +75,8 @@ module tb;
       "random":       test = 7;
       "open_burst":   test = 8;
       "overflow":     test = 9;
+      "dirty_race":   test = 10;
+      "victim_return": test = 11;
       default: begin
         $error("unknown test %s", name);
         $fatal(1);
@@ -129,6 +131,31 @@ module tb;
     end
     $display("data messages sent a cycle early: %0d and %0d", g_ring[0].u_harness.n_late,
              g_ring[1].u_harness.n_late);
+
+    // Every P message after a dirty answer must carry it, whether it was
+    // queued at the answer or decided before the tags showed it
+    if (test == 10) begin
+      $display("P messages left dirty: %0d and %0d", g_ring[0].u_harness.n_prio_dirty,
+               g_ring[1].u_harness.n_prio_dirty);
+      $display("queued P messages marked by the answer: %0d and %0d",
+               g_ring[0].u_harness.n_dirty_marked, g_ring[1].u_harness.n_dirty_marked);
+      $display("P decided before the tags showed the answer: %0d and %0d",
+               g_ring[0].u_harness.n_dirty_window, g_ring[1].u_harness.n_dirty_window);
+      need(0, "dirty P messages", g_ring[0].u_harness.n_prio_dirty, 100);
+      need(1, "dirty P messages", g_ring[1].u_harness.n_prio_dirty, 100);
+      need(0, "queued P messages marked by the answer", g_ring[0].u_harness.n_dirty_marked, 20);
+      need(1, "queued P messages marked by the answer", g_ring[1].u_harness.n_dirty_marked, 20);
+      need(0, "P decided before the tags showed the answer", g_ring[0].u_harness.n_dirty_window, 10);
+      need(1, "P decided before the tags showed the answer", g_ring[1].u_harness.n_dirty_window, 10);
+    end
+    if (test == 11) begin
+      $display("returns re-injected while a victim held the line: %0d and %0d",
+               g_ring[0].u_harness.n_victim_return, g_ring[1].u_harness.n_victim_return);
+      need(0, "returns re-injected while a victim held the line",
+           g_ring[0].u_harness.n_victim_return, 100);
+      need(1, "returns re-injected while a victim held the line",
+           g_ring[1].u_harness.n_victim_return, 100);
+    end
 
     if (test == 9) begin
       $display("merge overflows: %0d and %0d", g_ring[0].u_harness.n_overflow,
@@ -246,6 +273,8 @@ module tb;
         need(ring, "open messages queued at once", max_open, 17);
         need(ring, "P-message merges", n_merge_prio, 100);
       end
+      // Checked at the end of the run
+      10, 11: ;
       default: begin
         need(ring, "records", n_record, 5);
         need(ring, "holder notes", n_holder, 5);
