@@ -297,7 +297,14 @@ snoop engine's probe can wait in its outbound queue, before it is offered, and
 its way must not be handed to the evict unit and refilled meanwhile. The hit
 pipeline therefore hands over no victim while a snoop's probe of its line is
 queued or held by the probe service, and while a victim entry holds a line the
-tags hold none of its tokens, so no probe of the line is decided then.
+tags hold none of its tokens, so no probe of the line is decided then. The
+evict unit's tag write lands some cycles after it takes the victim, so until
+then the snoop copy still shows the old count. Stage 0 therefore compares its
+line with every valid victim entry, and stage 1 counts no tag tokens for a
+line that one holds: a request is answered from the entry or not at all, and a
+return lookup is queued for re-injection. The hit pipeline replays every
+access to a line that a victim entry holds, so no refill of the line meets
+this guard.
 Assertions in the hit pipeline and the snoop pipeline check both rules, which
 keep every victim entry, on the return route or the COLLECT route, apart from
 snoop probes of its line. As a second guard, the probe service also marks a
@@ -527,6 +534,29 @@ carries older data than the L1's dirty answer. A writeback of the line that is
 in the array but not yet in the tags is looked up in the cycle of the answer,
 which then counts as dirty, and an invalidation claims the writeback in that
 cycle.
+
+The done pulse also comes before the probe service writes the tags, so the
+snoop copy shows a dirty downgrade a few cycles late, while a message with P
+must leave dirty once the answer is in. The issue window therefore records
+the line of every dirty answer in a few flops (``DirtyLines``, one per probe
+service entry) until a message with P of that line leaves, and stage 1 ORs a
+matching record into the dirty bit of an answer with P. A newer answer pushes
+the oldest record out only when all are in use. The service holds at most that
+many probes and writes their tags in answer order, so by then the older
+answer's tag write has been taken and the snoop copy shows it. A message with
+P decided before the answer, in the issue window or still in the queue RAM,
+is marked through a flag that the issue window keeps for each open-message
+entry. The flag is set in the cycle after the answer, so an entry allocated
+in the answer's cycle is marked too, and the injection ORs it into the dirty
+bit.
+
+For example, the L1 holds a stored line unique and the L2 all 16 tokens. A
+GETS takes a copy and asks for a downgrade, and a GETM that passes next draws
+P and 15 tokens and asks for an invalidation. The L1 answers the downgrade
+with the stored line and the invalidation clean. The GETM's message is marked
+through its open entry if it was decided before the first answer, and takes
+the record in stage 1 if it was decided after it but before the tag write, so
+it leaves dirty either way.
 
 Local order, as the protocol chapter finally states it, adds three holds to
 the busy-line rule: the outbound queue injects nothing for a line that has a

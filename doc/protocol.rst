@@ -366,7 +366,8 @@ memory stop removes a return only when it carries all 16 tokens.
 A buffered return is looked up through the snoop pipeline in a cycle with no
 request, and the lookup is a busy line like a request. The tokens are
 absorbed by an outstanding MSHR that holds P, or by the tags when the line
-is valid, holds tokens, is not leaving and has no outstanding MSHR. Otherwise
+is valid, holds tokens, is not leaving and has no outstanding MSHR. A line
+that a victim entry holds is leaving, whatever the tags still show. Otherwise
 the return is queued for re-injection towards memory. A buffer entry stays
 occupied until its re-injected return has left the stop, so the returns in an
 outbound queue never exceed the buffer entries. While it waits, a return is

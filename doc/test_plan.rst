@@ -838,6 +838,15 @@ reach from the ports.
      - With the ring closed, up to the open-message bound less four queued
        messages with P, more than 16 open at once and at least 100 merges.
        The queued-line report is checked every cycle.
+   * - ``snoop_engine/dirty_race``
+     - A GETS downgrades a stored line, which the L1 answers dirty, and a GETM
+       1 to 24 cycles later draws P. Every P message leaves dirty, at least 20
+       per ring were queued at the answer and at least 10 were decided before
+       the tag copy showed it.
+   * - ``snoop_engine/victim_return``
+     - A line with P and 15 tokens goes to a victim entry while a one-token
+       return of it arrives and the tag copy still shows the 15. The return is
+       re-injected, never absorbed, at least 100 times per ring.
    * - ``evict/collect_window``
      - A request passes 0 to 8 cycles after a victim is handed to its
        COLLECT. Every victim has exactly one outcome (answered or injected),
