@@ -964,6 +964,15 @@ reach from the ports.
      - Besides the writer cases, a writer takes a P message whose dest names
        the home stop and whose fdest names a stop further on, and sends
        everything there with store-pending.
+   * - ``snoop_engine/dirty_race``
+     - A GETS downgrades a stored line, which the L1 answers dirty, and a GETM
+       1 to 24 cycles later draws P. Every P message leaves dirty, at least 20
+       per ring were queued at the answer and at least 10 were decided before
+       the tag copy showed it.
+   * - ``snoop_engine/victim_return``
+     - A line with P and 15 tokens goes to a victim entry while a one-token
+       return of it arrives and the tag copy still shows the 15. The return is
+       re-injected, never absorbed, at least 100 times per ring.
    * - ``evict/collect_window``
      - A request passes 0 to 8 cycles after a victim is handed to its
        COLLECT. Every victim has exactly one outcome (answered or injected),

@@ -17,7 +17,8 @@ module tst_snoop_pipe #(
   localparam int unsigned       Returns        = CFG.RETURN_ENTRIES,
   localparam int unsigned       RetIdxBits     = tst_snoop_pkg::RetIdxBits,
   localparam int unsigned       OpenEntries    = tst_snoop_pkg::open_table_size(CFG),
-  localparam int unsigned       OpenIdxBits    = tst_snoop_pkg::OpenIdxBits
+  localparam int unsigned       OpenIdxBits    = tst_snoop_pkg::OpenIdxBits,
+  localparam int unsigned       DirtyLines     = tst_snoop_pkg::DirtyLines
 ) (
   input  logic                                                 clk_i,
   input  logic                                                 rst_ni,
@@ -41,6 +42,8 @@ module tst_snoop_pipe #(
   input  tst_pkg::victim_view_t     [         CFG.VICTIMS-1:0] victim_view_i,
   output tst_pkg::victim_event_t                               victim_claim_o,
   input  tst_pkg::victim_event_t                               victim_pushed_i,
+  // lines a dirty L1 answer made dirty, from the issue window
+  input  tst_pkg::busy_line_t       [          DirtyLines-1:0] dirty_lines_i,
   // return buffer
   input  return_entry_t             [             Returns-1:0] ret_entries_i,
   input  logic                                                 ret_head_valid_i,
@@ -220,8 +223,30 @@ module tst_snoop_pipe #(
     has_line = |way_hit;
   end
 
+  // A victim entry takes the line's tokens before the evict unit's tag write
+  // lands, so the tags hold none of a line that any entry holds, whatever they
+  // show. The hit pipeline hands over no victim whose line is in stage 0 or 1,
+  // so the view of stage 0 is recent enough.
+  logic s0_victim_line;
+  logic s1_victim_line;
+
+  always_comb begin
+    s0_victim_line = 1'b0;
+    for (int i = 0; i < Victims; i++) begin
+      s0_victim_line |= victim_view_i[i].valid && (victim_view_i[i].addr == s0_addr);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_victim_line <= 1'b0;
+    end else begin
+      s1_victim_line <= s0_valid && s0_victim_line;
+    end
+  end
+
   logic holder;
-  assign holder = has_line && (st.tokens != '0);
+  assign holder = has_line && (st.tokens != '0) && !s1_victim_line;
 
   // Victim entry, unless an earlier snoop already claimed it
   logic        [Victims-1:0] victim_hit;
@@ -394,6 +419,17 @@ module tst_snoop_pipe #(
   assign absorb_over = absorb && (absorb_sum > FullTokens);
   assign overflow    = gather_over || absorb_over;
 
+  // A dirty L1 answer reaches the tags some cycles after the issue window
+  // sees it
+  logic dirty_pending;
+
+  always_comb begin
+    dirty_pending = 1'b0;
+    for (int k = 0; k < DirtyLines; k++) begin
+      dirty_pending |= dirty_lines_i[k].valid && (dirty_lines_i[k].addr == s1_addr);
+    end
+  end
+
   // Outbound descriptor
   always_comb begin
     push_valid_o     = send || reinject;
@@ -423,7 +459,7 @@ module tst_snoop_pipe #(
         push_o.victim_wait    = 1'b1;
         push_o.victim_release = 1'b1;
       end else if (from_tag) begin
-        push_o.desc.dirty    = give_prio && st.dirty;
+        push_o.desc.dirty    = give_prio && (st.dirty || dirty_pending);
         push_o.desc.data_src = st.prio ? SRC_ARRAY : SRC_NONE;
         push_o.desc.free_way = st.prio && !copy;
       end
@@ -553,6 +589,10 @@ module tst_snoop_pipe #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     push_valid_o && push_o.probe |-> victim_line == '0)
   else $error("tst_snoop_pipe: probe of line %h decided while a victim entry holds it", s1_addr);
+
+  a_absorb_not_victim :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) absorb |-> victim_line == '0)
+  else $error("tst_snoop_pipe: return absorbed into line %h, which a victim entry holds", s1_addr);
 
   a_one_victim_per_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s1_valid |-> $onehot0(victim_hit))

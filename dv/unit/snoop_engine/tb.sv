@@ -77,6 +77,8 @@ module tb;
       "overflow":     test = 9;
       "queued":       test = 10;
       "return_wait":  test = 11;
+      "dirty_race":   test = 12;
+      "victim_return": test = 13;
       default: begin
         $error("unknown test %s", name);
         $fatal(1);
@@ -144,6 +146,29 @@ module tb;
         need(r, "queued hand-ons marked store-pending by a write", store_marks, 10);
         need(r, "queued victims with P turned round", prio_turns, 10);
       end
+    // Every P message after a dirty answer must carry it, whether it was
+    // queued at the answer or decided before the tags showed it
+    if (test == 12) begin
+      $display("P messages left dirty: %0d and %0d", g_ring[0].u_harness.n_prio_dirty,
+               g_ring[1].u_harness.n_prio_dirty);
+      $display("queued P messages marked by the answer: %0d and %0d",
+               g_ring[0].u_harness.n_dirty_marked, g_ring[1].u_harness.n_dirty_marked);
+      $display("P decided before the tags showed the answer: %0d and %0d",
+               g_ring[0].u_harness.n_dirty_window, g_ring[1].u_harness.n_dirty_window);
+      need(0, "dirty P messages", g_ring[0].u_harness.n_prio_dirty, 100);
+      need(1, "dirty P messages", g_ring[1].u_harness.n_prio_dirty, 100);
+      need(0, "queued P messages marked by the answer", g_ring[0].u_harness.n_dirty_marked, 20);
+      need(1, "queued P messages marked by the answer", g_ring[1].u_harness.n_dirty_marked, 20);
+      need(0, "P decided before the tags showed the answer", g_ring[0].u_harness.n_dirty_window, 10);
+      need(1, "P decided before the tags showed the answer", g_ring[1].u_harness.n_dirty_window, 10);
+    end
+    if (test == 13) begin
+      $display("returns re-injected while a victim held the line: %0d and %0d",
+               g_ring[0].u_harness.n_victim_return, g_ring[1].u_harness.n_victim_return);
+      need(0, "returns re-injected while a victim held the line",
+           g_ring[0].u_harness.n_victim_return, 100);
+      need(1, "returns re-injected while a victim held the line",
+           g_ring[1].u_harness.n_victim_return, 100);
     end
 
     if (test == 9) begin
@@ -276,6 +301,8 @@ module tb;
         need(ring, "open messages queued at once", max_open, 17);
         need(ring, "P-message merges", n_merge_prio, 100);
       end
+      // Checked at the end of the run
+      10, 11: ;
       default: begin
         need(ring, "records", n_record, 5);
         need(ring, "holder notes", n_holder, 5);
