@@ -146,6 +146,8 @@ module tb;
         need(r, "queued hand-ons marked store-pending by a write", store_marks, 10);
         need(r, "queued victims with P turned round", prio_turns, 10);
       end
+    end
+
     // Every P message after a dirty answer must carry it, whether it was
     // queued at the answer or decided before the tags showed it
     if (test == 12) begin
@@ -302,7 +304,7 @@ module tb;
         need(ring, "P-message merges", n_merge_prio, 100);
       end
       // Checked at the end of the run
-      10, 11: ;
+      12, 13: ;
       default: begin
         need(ring, "records", n_record, 5);
         need(ring, "holder notes", n_holder, 5);
