@@ -212,6 +212,11 @@ PNR_KEEP := tst_ring_stop tst_snoop_engine tst_tag_array tst_data_array tst_mshr
 PNR_NETLIST := $(PNR_DIR)/synth/$(PNR_TOP).v
 PNR_RESULTS := $(PNR_DIR)/flow/results/asap7/tst_l2c/base
 
+# The table of a layout and the time of each step. Either fails the target
+# when a figure is missing, and the table also when a criterion is not met.
+pnr_table = status=0; python3 syn/pnr_report.py $(1)/flow:$(2) | tee $(1)/table.txt || status=1; \
+  python3 syn/pnr_report.py --steps $(1)/flow:$(2) > $(1)/steps.txt || status=1; exit $$status
+
 pnr:
 	@mkdir -p $(PNR_DIR)/flow
 	@cat $(TOP_LIST) > $(PNR_DIR)/files.f
@@ -219,8 +224,7 @@ pnr:
 	  SYNTH_FILES=$(PNR_DIR)/files.f SYNTH_DIR=$(PNR_DIR)/synth
 	cd $(PNR_DIR)/flow && $(call pnr_flow,$(CURDIR)/syn/config.mk,$(PNR_CORES)) \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_NETLIST) > flow.log 2>&1 || (tail -30 flow.log; exit 1)
-	python3 syn/pnr_report.py --steps $(PNR_DIR)/flow:tst_l2c > $(PNR_DIR)/steps.txt
-	python3 syn/pnr_report.py $(PNR_DIR)/flow:tst_l2c | tee $(PNR_DIR)/table.txt
+	$(call pnr_table,$(PNR_DIR),tst_l2c)
 
 # The 16-set build, flat, as a quicker run of the same flow
 SMALL_DIR := $(BUILD)/pnr_small
@@ -235,7 +239,7 @@ pnr-small:
 	cd $(SMALL_DIR)/flow && $(call pnr_flow,$(CURDIR)/syn/config.mk,$(PNR_CORES)) DESIGN_NAME=$(SMALL_TOP) \
 	  DESIGN_NICKNAME=tst_l2c_small OPENROAD_HIERARCHICAL=0 CORE_UTILIZATION=45 \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/$(SMALL_DIR)/synth/$(SMALL_TOP).v > flow.log 2>&1 || (tail -30 flow.log; exit 1)
-	python3 syn/pnr_report.py $(SMALL_DIR)/flow:tst_l2c_small | tee $(SMALL_DIR)/table.txt
+	$(call pnr_table,$(SMALL_DIR),tst_l2c_small)
 
 # One unit at full size, in its own folder: make pnr-unit UNIT=ring
 UNIT ?=
@@ -252,7 +256,7 @@ pnr-unit:
 	cd $(UNIT_DIR)/flow && $(call pnr_flow,$(CURDIR)/syn/config.mk,$(PNR_CORES)) DESIGN_NAME=$(unit_top.$(UNIT)) \
 	  DESIGN_NICKNAME=$(UNIT) OPENROAD_HIERARCHICAL=0 CORE_UTILIZATION=$(UNIT_UTILIZATION) SYNTH_NETLIST_FILES=$(CURDIR)/$(UNIT_DIR)/synth/$(unit_top.$(UNIT)).v \
 	  > flow.log 2>&1 || (tail -30 flow.log; exit 1)
-	python3 syn/pnr_report.py $(UNIT_DIR)/flow:$(UNIT) | tee $(UNIT_DIR)/table.txt
+	$(call pnr_table,$(UNIT_DIR),$(UNIT))
 
 # Equivalence of the routed full-size netlist to its RTL, unit by unit with the
 # synthesis stages as hints: each kept unit against its own RTL, then the top's

@@ -131,6 +131,12 @@ def main():
     widths = [max(len(row[i]) for row in [header] + rows) for i in range(len(header))]
     for row in [header, ["-" * width for width in widths]] + rows:
         print("| " + " | ".join(cell.ljust(width) for cell, width in zip(row, widths)) + " |")
+
+    # A layout that misses fails the target, after its row has been printed
+    for row in rows:
+        if row[-1] != "yes":
+            print(f"{row[0]}: not met", file=sys.stderr)
+            failed = True
     return 1 if failed or not rows else 0
 
 
