@@ -21,6 +21,9 @@ export GDS_ALLOW_EMPTY = fake.*
 # the sides cut the overflow by a sixth against 5 um all round.
 export MACRO_PLACE_HALO ?= 12 4
 
+# Macros stay this far inside the core, clear of the pins on the die edge
+export MACRO_EDGE_CLEARANCE ?= 25
+
 # Slow corner for setup, fast corner for hold. The macros have one Liberty
 # view each, which serves both corners.
 export CORNER = WC
@@ -50,11 +53,8 @@ export HOLD_SLACK_MARGIN ?= 10
 
 # Hooks
 export PRE_FLOORPLAN_TCL = $(SYN_DIR)/data_pins_only.tcl
+export PRE_MACRO_PLACE_TCL = $(SYN_DIR)/macro_fence.tcl
 export PRE_GLOBAL_PLACE_SKIP_IO_TCL = $(SYN_DIR)/data_pins_only.tcl
 export PRE_GLOBAL_PLACE_TCL = $(SYN_DIR)/data_pins_only.tcl
 export POST_CTS_TCL = $(SYN_DIR)/hold_repair.tcl
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/layout_summary.tcl
-
-# Synthesis has already sized the netlist, so the floorplan's setup repair is
-# left out. Repair after placement and routing runs in full.
-export REMOVE_ABC_BUFFERS ?= 1
