@@ -18,17 +18,17 @@ set_clock_uncertainty $clock_uncertainty [all_clocks]
 
 # Port budgets
 # Each side of a link gets its own share of one cycle less the uncertainty.
-# An input's maximum delay is the neighbour's launch share plus the wire, and
-# an output's is the wire plus the neighbour's capture share, so that the
-# sender's output delay and the receiver's input delay add up to the cycle
-# less the uncertainty plus the wire. The ring's neighbour is another agent:
+# Over one link the sender's launch share, the wire and the receiver's
+# capture share add up to the cycle less the uncertainty. An input's maximum
+# delay is the neighbour's launch share plus the wire, and an output's is the
+# wire plus the neighbour's capture share. The ring's neighbour is another agent:
 # our outputs must leave within 840 ps and our take decisions need the
 # remaining 1950 ps. The L1, the APB bridge and the interrupt controller
 # drive from flops within 500 ps and capture with up to 1240 ps of logic.
 set usable [expr {$clock_period - $clock_uncertainty}]
 set ring_launch 840
-set ring_capture [expr {$usable - $ring_launch}]
 set ring_wire 150
+set ring_capture [expr {$usable - $ring_launch - $ring_wire}]
 set local_launch 500
 set local_capture 1240
 set l1_wire 100
