@@ -21,7 +21,10 @@ is still built where it stands, with the timing of the whole design. The
 kept units are the ring stop and snoop engine of each ring, the tag array,
 the data array, the MSHR file, the core port, the eviction unit and the
 register block. The glue between them (the reset synchronizer, the error and
-event gathering) stays in the top module.
+event gathering) stays in the top module. Both netlists below were
+synthesized from this version's RTL under the port budgets of section
+Constraints. The layout attempts of section Results ran on an older
+netlist of 394,893 cells.
 
 .. list-table::
    :header-rows: 1
@@ -32,15 +35,15 @@ event gathering) stays in the top module.
      - area (um2)
      - slack by synthesis's layout estimate
    * - flat, ``make synth``
-     - 379,951
-     - 62,297
-     - 157,672
-     - +28 ps
+     - 389,933
+     - 63,361
+     - 159,398
+     - +14 ps
    * - units kept, ``make pnr``
-     - 394,893
-     - 61,796
-     - 158,639
-     - +11 ps
+     - 407,448
+     - 62,860
+     - 160,350
+     - +53 ps
 
 The 16-set build (``BuildSmall``: two rings, the exclusive grant, 16 sets,
 16 MSHRs, 282,641 cells with its tag arrays in flops) stays as
@@ -50,11 +53,119 @@ release criteria.
 Constraints
 -----------
 
-Every port but the clock has its own minimum and maximum delay, as the
-comments of the SDC explain, and ``stop_id_i`` is the one false path. The
-ring data output leaves straight from the data array's output register (see
-section Outbound queue of the microarchitecture) and is timed like every
-other output, with no exception.
+Every port has a budget that closes over one link. The agent talks to three
+neighbours on the same 3,000 ps clock: the next stop on each ring, which is
+another agent built from this netlist, the L1 of its core, and the APB bridge
+and interrupt controller. A path between two blocks starts at a flop of the
+sender, crosses the wire between them and ends at a flop of the receiver, so
+it has one cycle less the 60 ps uncertainty, 2,940 ps, for the sender's
+launch share, the wire and the receiver's capture share. An input's maximum
+delay is therefore the sender's launch share plus the wire, and an output's
+maximum delay is the wire plus the receiver's capture share. Over one link the
+sender's output delay and the receiver's input delay add up to 2,940 ps plus
+the wire.
+
+.. list-table::
+   :header-rows: 1
+
+   * - link
+     - sender's launch share (ps)
+     - wire (ps)
+     - receiver's capture share (ps)
+   * - ring, one stop to the next
+     - 840
+     - 150
+     - 1,950
+   * - L1 to L2
+     - 500
+     - 100
+     - 2,340
+   * - L2 to L1
+     - 1,600
+     - 100
+     - 1,240
+   * - APB bridge to L2
+     - 500
+     - 300
+     - 2,140
+   * - L2 to APB bridge and interrupt controller
+     - 1,400
+     - 300
+     - 1,240
+
+On the ring both ends are this block, so the ring output budget and the ring
+input budget are fixed together. The take decisions of a stop need most of
+the cycle after a message arrives (a third of it has been the input budget
+since the first synthesis, and the ring stop alone met it by 1.9 ps in its
+fourth layout), so the input keeps 990 ps and the outputs get what is left. For
+example, a stop must have ``ring_data_o`` at its pin 840 ps after its clock
+edge. The wire brings it to the next stop at 990 ps, which is where that
+stop's input delay puts it, and its take decision then has 1,950 ps before
+the setup of its flops.
+
+The L1, the APB bridge and the interrupt controller are assumed to drive
+their outputs from flops within 500 ps of the edge and to capture ours with
+up to 1,240 ps of logic before their flops. The L1 sits beside the agent, and
+the bridge and interrupt controller are allowed 300 ps of wire because they
+serve the whole chip. The chip's floorplan must keep each wire within its
+share, and the L1 must meet the same figures in its own constraints.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ports
+     - input max (ps)
+     - input min (ps)
+     - output max (ps)
+     - output min (ps)
+   * - ``ring_req_*``, ``ring_tok_*``, ``ring_data_*``
+     - 990
+     - 30
+     - 2,100
+     - -20
+   * - ``core_*``, ``probe_*``
+     - 600
+     - 30
+     - 1,340
+     - -20
+   * - ``apb_*``, ``irq_o``
+     - 800
+     - 30
+     - 1,540
+     - -20
+   * - ``rst_ni``
+     - 990
+     - 30
+     -
+     -
+   * - ``stop_id_i``
+     - false path
+     -
+     -
+     -
+
+The sums over each link are 990 + 2,100 = 3,090 ps on the ring (2,940 ps and
+150 ps of wire), 600 + 2,440 and 1,340 + 1,700 towards the L1, and
+800 + 2,440 and 1,540 + 1,700 towards the bridge, where 2,440 and 1,700 are
+the neighbours' own output and input delays. Before this split every input
+and every output had a third of the cycle, which added up to 1,980 ps, so a
+sender could take up to 1,950 ps to its ring output while the receiver timed
+its ring input from 990 ps. Both blocks met their constraints while the link
+between them could miss by 960 ps and the wire.
+
+``rst_ni`` reaches only the two flops of the reset synchronizer and keeps a
+third of the cycle, so that their recovery and removal checks stay timed.
+``stop_id_i`` is a strap that never changes while the clock runs, which is
+the reason for the one false path. A unit laid out alone keeps a third of
+the cycle each way at the ports that face other units. The ring stop alone
+also has two inputs that are flops at the top and reach the ring outputs
+through a gate, ``rst_ni`` from the reset synchronizer and ``data_payload_i``
+from the data array's output register, and they get 400 ps.
+
+Hold stays as it was. Every input arrives no sooner than 30 ps after the edge
+and every receiver holds its input for 20 ps. A sender's output changes no
+sooner than 80 ps after its edge (the 60 ps uncertainty and the 20 ps), which
+covers the 30 ps that the receiver assumes with any wire.
 
 The port delays count from a virtual clock, ``clk_ports``, which stands for
 the clock at the flops of the neighbouring stops and the L1. We assume those
@@ -75,6 +186,35 @@ the router writes give ``clk_ports`` a source latency of 81 ps early and
 Setup is timed at the slow corner (``WC``, the kit's SS libraries) and hold
 at the fast corner (``BC``, FF). The macros have one Liberty view, which is
 read for both corners.
+
+What the budgets ask of the RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Most outputs leave from flops, and the ring output budget of 840 ps is then
+easy. Three paths are not plain flop outputs.
+
+* ``ring_data_o`` is a multiplexer in the ring stop between its own output
+  register and the data array's output register. A data message placed in
+  the cycle before its line leaves the data array takes the line from the
+  data array in the next cycle, and ``data_late_q`` selects which. That
+  select drives 512 multiplexer bits. Synthesis merges it with the snoop
+  pool's ``sent_early_q``, which is the same register, and under the old
+  budget, with 473 ps to spare, it built the select's fan-out from two
+  ``INVx8`` cells with 226 and 257 loads and slews near 400 ps, which is why
+  the output came about 1,477 ps after the edge. Under the new budget
+  synthesis builds a tree of four stages, the output comes 383 ps after the
+  flop's output, and the path has 66 ps to spare (section Synthesis).
+* The valid bit of every ring output is ``rst_ni && valid``, where the ring
+  stop's ``rst_ni`` is the synchronized reset that also drives every reset
+  pin of the agent. Its arrival at the gate depends on how the layout
+  buffers that net of some 48,000 loads. At reset release the gate cannot
+  change the output, because the same reset holds the valid flops clear
+  until the next edge, but the path is timed in full.
+* ``core_req_ready_o`` depends on the address of ``core_req_i`` through the
+  merge limit, which compares it with the lines of the MSHRs
+  (``tst_core_merge_limit``). That path has 600 ps of input delay and
+  1,340 ps of output delay around it and 88 ps to spare in synthesis.
+  ``core_wb_ready_o`` likewise depends on ``core_wb_i`` and has 389 ps.
 
 Synthesis
 ---------
@@ -98,22 +238,19 @@ slower one, which it does when the estimate misses by more than 15%. A
 smaller miss is printed as ``missed`` and the target still succeeds, so that
 the layout targets can go on.
 
-Measured by ``make synth`` on this version with ``SYNTH_THREADS=3``, as
-printed:
+Measured by ``make synth`` on this version with ``SYNTH_THREADS=4`` and the
+port budgets of section Constraints, as printed:
 
 .. code-block:: text
 
-   estimate slack 27 ps at 3000 ps, met (the layout estimate, the synthesis figure)
-   estimate latest path g_ring[0].g_present.u_snoop_engine.u_pipe.s1_addr[9]$_DFF_PN0_/QN to u_mshr_file.g_entry[0].u_entry.view_q[4]$_DFF_PN0_/D, depth 70 cells, slack 27.3 ps, paths in build/synth/estimate.txt
-   ideal-clock slack -611.6 ps, total -4853 ns, timed before repair
-   cells 389752, registers 63361, area 159026.8 um2
+   estimate slack 14 ps at 3000 ps, met (the layout estimate, the synthesis figure)
+   estimate latest path g_ring[0].g_present.u_snoop_engine.u_pipe.s1_addr[33]$_DFF_PN0_/QN to u_mshr_file.g_entry[0].u_entry.view_q[2]$_DFF_PN0_/D, depth 71 cells, slack 13.9 ps, paths in build/synth/estimate.txt
+   ideal-clock slack -847.3 ps, total -6236 ns, timed before repair
+   cells 389933, registers 63361, area 159397.7 um2
 
-The run took 1 minute 32 seconds of wall time and 3 minutes of CPU time on a
-machine with two other jobs. Before the bounded hold and the reservation
-from the snoop pipeline were added, the same flow gave +3 ps (380,291 cells,
-ideal-clock -943 ps) at a load of about 100 on 8 cores, in 15 minutes 22
-seconds. With the port delays still counted from the ideal edge, the RTL
-before those changes met the clock with 28 ps to spare.
+The run took about 8 minutes of wall time at a load of 60 to 80 on 8 cores.
+Under the old budgets of a third of the cycle at every port, the same RTL
+gave +27 ps (389,752 cells) on a path of the same kind.
 
 Deep paths
 ----------
@@ -135,39 +272,47 @@ the estimate leaves to layout.
      - from, to
    * - snoop engine of ring 0
      - MSHR file
-     - 27.3
-     - 70
-     - ``u_pipe.s1_addr[9]``, ``g_entry[0].u_entry.view_q[4]``
-   * - L1 request input
-     - L1 request ready output
-     - 53.9
-     - 10
-     - ``core_req_i[11]``, ``core_req_ready_o``
-   * - ring request input
-     - MSHR file
-     - 64.9
-     - 32
-     - ``ring_req_i[45]``, ``g_entry[2].u_entry.busy_match_q``
-   * - ring request input
-     - core port
-     - 73.2
-     - 50
-     - ``ring_req_i[45]``, ``u_hit_pipe.s1_q[36]``
+     - 13.9
+     - 71
+     - ``u_pipe.s1_addr[33]``, ``g_entry[0].u_entry.view_q[2]``
    * - snoop engine of ring 0
      - ring data output
-     - 473.0
+     - 66.2
      - 5
-     - ``u_pool.sent_early_q``, ``ring_data_o[230]``
+     - ``u_pool.sent_early_q``, ``ring_data_o[201]``
+   * - L1 request input
+     - L1 request ready output
+     - 88.0
+     - 11
+     - ``core_req_i[9]``, ``core_req_ready_o``
+   * - ring request input
+     - ring stop of ring 1
+     - 93.0
+     - 43
+     - ``ring_req_i[44]``, a register of ``u_ring_stop``
+   * - ring request input
+     - MSHR file
+     - 100.0
+     - 39
+     - ``ring_req_i[44]``, ``hold_q[7]``
+   * - ring data input
+     - snoop engine of ring 0
+     - 133.5
+     - 37
+     - ``ring_data_i[531]``, a register of ``u_snoop_engine``
+   * - L1 writeback input
+     - L1 writeback ready output
+     - 389.1
+     - 11
+     - ``core_wb_i[260]``, ``core_wb_ready_o``
 
 All four register-to-register paths of the report run from the snoop
-engine's stage-1 address into MSHR entry view registers, and the
-port-to-register paths start at ``ring_req_i[45]``. Every other pair of
-units, and every path that starts or ends in the tag array, the data array,
-the evict unit or the registers, has more slack than the fourth path of its
-kind: 31.3 ps between registers, 73.3 ps from an input to a register,
-361.1 ps from an input to an output and 474.4 ps from a register to an
-output. The report gives no more than four paths of a kind, so it does not
-rank those units further.
+engine's stage-1 address into MSHR entry view registers, and all four
+register-to-port paths end at ``ring_data_o`` through the late multiplexer.
+Every other pair of units has more slack than the fourth path of its kind:
+31.4 ps between registers, 66.8 ps from a register to an output and 133.5 ps
+from an input to a register. The report gives no more than four paths of a
+kind, so it does not rank those units further.
 
 The flow's settings
 -------------------
@@ -200,6 +345,10 @@ The flow's settings
        data macro, 84 um long) and leaves sideways; global routing overflows
        beside those edges, by 1,307 tracks with 5 5 (attempt 1) and 1,103
        with 12 4 (attempt 2)
+   * - ``MACRO_EDGE_CLEARANCE``
+     - 25 um
+     - the macro fence of ``syn/macro_fence.tcl`` (below) keeps every macro
+       this far inside the core, clear of the pins on the die edge
    * - ``CELL_PAD_IN_SITES_GLOBAL_PLACEMENT``, ``CELL_PAD_IN_SITES_DETAIL_PLACEMENT``
      - 1, 1
      - a free site beside every cell eases pin access on the lower metals;
@@ -207,11 +356,6 @@ The flow's settings
    * - ``GDS_ALLOW_EMPTY``
      - ``fake.*``
      - the macros have no GDS
-   * - ``REMOVE_ABC_BUFFERS``
-     - 1
-     - the floorplan's setup repair is skipped, because synthesis has sized
-       the netlist already; with it, the first 16-set attempt spent its
-       floorplan step on the reset's recovery checks
    * - ``HOLD_SLACK_MARGIN``
      - 10 ps
      - a little margin for the routed wires at the fast corner
@@ -226,18 +370,69 @@ input is tied high, so the flow's tie repair gives some 37,000 flops a tie
 cell each in the floorplan step. The router merges neighbouring tie cells
 again in its first repair, because ``TIE_SEPARATION`` stays at 0.
 
-Four hooks are used. ``syn/data_pins_only.tcl`` turns the recovery and
+Five hooks are used. ``syn/data_pins_only.tcl`` turns the recovery and
 removal checks off in the floorplan and global placement steps, because the
 synchronized reset drives some 48,000 flops unbuffered until the resize step
 buffers it and would otherwise lead every repair. The checks are on again from
-the resize step on, and at sign-off. ``syn/layout_summary.tcl`` runs after the
-final report and writes ``6_layout_summary.rpt``: whether every net is
-routed, the cell area, the die size, and the worst setup and hold slack at
-each corner with the extracted parasitics. Before the clock tree, the hook
-in ``tools/`` has the port clock follow the tree (section Constraints).
-After it, ``syn/hold_repair.tcl`` runs hold repair again without the flow's
-cap of a fifth of the design in buffers, which the ports of the ring stop
-outgrew.
+the resize step on, and at sign-off. ``syn/macro_fence.tcl`` runs before
+macro placement and gives the macro placer a fence ``MACRO_EDGE_CLEARANCE``
+inside the core on every side. The placer pushes macros to the edge of its
+region, so without the fence they stand against the die edge among the port
+pins. ``syn/layout_summary.tcl`` runs after the final report and writes
+``6_layout_summary.rpt``: whether every net is routed, the cell area, the die
+size, and the worst setup and hold slack at each corner with the extracted
+parasitics. Before the clock tree, the hook in ``tools/`` has the port clock
+follow the tree (section Constraints). After it, ``syn/hold_repair.tcl`` runs
+hold repair again without the flow's cap of a fifth of the design in
+buffers, which the ports of the ring stop outgrew.
+
+The fence was tried by running the flow up to macro placement alone, with
+``NUM_CORES=2``, on this RTL's netlist with the units kept as synthesized
+under the old port budgets. The fence came out as 27.1 to 612.9 um on the 639.9 um die,
+and the macro locations read back from the placed database were:
+
+.. list-table::
+   :header-rows: 1
+
+   * - macros
+     - count
+     - nearest die edge (um)
+     - farthest from an edge (um)
+   * - data array, ``fakeram7_256x256``
+     - 32
+     - 27.1
+     - 126.5
+   * - tag copies, ``fakeregfile_128x64``
+     - 40
+     - 27.3
+     - 89.6
+   * - outbound queues, ``fakeregfile_128x64``
+     - 12
+     - 35.4
+     - 137.4
+
+The six outbound-queue macros of ring 0 now stand in the lower left corner,
+36 to 101 um from the nearest edge, and those of ring 1 near the middle of
+the upper edge, 35 to 137 um from it. Attempt 2 had both groups against the
+lower edge. Whether that clears the router's M4
+violations is for the next full-size layout to show.
+
+The floorplan's setup repair runs as the stock flow has it. Earlier versions
+set ``REMOVE_ABC_BUFFERS``, which the flow lists as deprecated. It makes the
+floorplan step remove every buffer of synthesis instead of repairing setup.
+On the netlist with the units kept, synthesized from this RTL under the old
+port budgets, that removed all 7,240 buffers, and the router added 700 weak
+tie cells for loads of buffers that went. Timing-driven global placement removes
+the same buffers again anyway, because ``GPL_TIMING_DRIVEN`` is on. So the
+flag only skipped the floorplan's repair, which was left out because the
+first 16-set attempt spent its floorplan step on the reset's recovery checks.
+``syn/data_pins_only.tcl`` has since turned those checks off there. On the
+same netlist, with the fault of ring unit attempt 5 below in the SDC, the
+repair started at -206,617 ps, because synthesis leaves its
+large fan-out trees to layout, and ended at +193 ps after two passes that
+removed 4,517 buffers, inserted 1,629 and sized 75,658 cells up. The whole
+floorplan step took 4 minutes with ``NUM_CORES=2`` at a load of about 70 on
+8 cores.
 
 Running it
 ----------
@@ -245,15 +440,20 @@ Running it
 ``make pnr`` synthesizes the full size with the units kept into
 ``build/pnr/synth``, runs the flow in ``build/pnr/flow`` with
 ``NUM_CORES=5`` (``PNR_CORES``), and prints the table of
-``syn/pnr_report.py``. The script reads the summary above and the router's
-DRC report, and fails if a section is missing. ``make pnr-small`` does the
-same for the 16-set build in ``build/pnr_small``, and
-``make pnr-unit UNIT=ring`` for one unit alone (the names are those of
-``make lint``'s units) in ``build/pnr_ring``. ``make equiv`` proves the
-routed full-size netlist equal to its RTL unit by unit, and
-``make equiv UNIT=ring`` a unit laid out alone. ``make gates`` runs a
-top-level test on the full-size netlist of ``make synth``, or on another
-full-size netlist given as ``GATE_NETLIST``. None of these runs in CI.
+``syn/pnr_report.py``, then writes each step's time and peak memory to
+``steps.txt``. The script reads the summary above and the router's DRC
+report. It prints the table first and then exits 1 when a section is
+missing or a layout is not met (an unrouted net, a DRC violation, or
+negative setup or hold slack at either corner), so the target fails on a
+miss. ``make pnr-small`` does the same for the 16-set build in
+``build/pnr_small``, and ``make pnr-unit UNIT=ring`` for one unit alone (the
+names are those of ``make lint``'s units) in ``build/pnr_ring``.
+``make equiv`` proves the routed full-size netlist equal to its RTL unit by
+unit, and ``make equiv UNIT=ring`` a unit laid out alone. It fails unless
+every job exits 0. ``make gates`` runs a top-level test on the full-size
+netlist of ``make synth``, or on another full-size netlist given as
+``GATE_NETLIST``, and fails unless the test passes with no error and no
+unknown control output. None of these runs in CI.
 
 A second call of the flow's make redoes every step unless it is told that
 the netlist and SDC it copied are old. To go on from the last finished step
@@ -387,7 +587,8 @@ rest between them. Fill and the final report followed, but the final report
 layout runs were stopped to free the machine for CI, so this attempt has no
 extracted timing and ``syn/pnr_report.py`` no summary to read. Keeping the
 register-file macros off the die edge, or giving them the wider halo of the
-data macros, is what we would try first.
+data macros, is what we would try first, and the macro fence of section The
+flow's settings does the former for the next attempt.
 
 Setup is limited in two places. The worst internal paths run from the tag
 array's snoop write register through the tag compare, the snoop engine's
@@ -471,11 +672,33 @@ at synthesis) was chosen because it holds the ring inputs and outputs.
        time, against the 30 ps minimum input delay and the port buffer.
        ``syn/hold_repair.tcl`` came from this.
    * - 4
-     - the end, met (table below)
+     - the end, met (table below), under the old port budgets of a third of
+       the cycle
+   * - 5
+     - the end, under the new budgets with a fault that gave the ring
+       outputs 2,250 ps of output delay instead of 2,100 ps: routed, no DRC
+       violation, setup +5.9 ps at ``WC`` and +121.0 ps at ``BC``, hold
+       +21.8 ps at ``WC`` and -49.8 ps at ``BC``, not met. The worst hold path
+       runs from ``data_payload_i[306]`` through the late multiplexer to
+       ``ring_data_o[306]``, a path from port to port that only the unit
+       alone has.
+   * - 6
+     - the clock tree step, under the budgets of section Constraints and
+       without ``REMOVE_ABC_BUFFERS``: the flow's hold repair stopped at its
+       cap after 2,434 buffers, and ``syn/hold_repair.tcl`` ended with an
+       error when it reached the router's own buffer limit after 12,122 more,
+       with hold still -102.8 ps at ``ring_data_o[6]``. Not met.
 
-The last attempt was measured by ``make pnr-unit UNIT=ring`` with
-``PNR_CORES=3`` on this version, in 5 minutes 17 seconds of wall time at a
-load of about 70 on 8 cores. The table is the script's own:
+Attempts 5 and 6 ran with ``PNR_CORES=2`` at a load of 50 to 80 on 8 cores.
+The hold at the ring data outputs needs padding on every bit of the late
+multiplexer, from the data array's register as well as from the ring stop's
+own, and the unit alone did not get there under the new budgets. The
+multiplexer, or a minimum input delay of ``data_payload_i`` that stands for
+the data array's register, is where we would look next.
+
+Attempt 4 was measured by ``make pnr-unit UNIT=ring`` with
+``PNR_CORES=3`` on the previous version, in 5 minutes 17 seconds of wall
+time at a load of about 70 on 8 cores. The table is the script's own:
 
 .. code-block:: text
 
