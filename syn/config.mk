@@ -31,6 +31,11 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Each corner is timed in a mode of its own, so that the port clock can take
+# the latency of each corner's clock tree (syn/corner_modes.tcl). The
+# platform sets its own hook later, which that file sources.
+override export PLATFORM_TCL = $(SYN_DIR)/corner_modes.tcl
+
 # The units of the full size stay modules through the layout, so that the
 # routed netlist can be proved unit by unit
 export OPENROAD_HIERARCHICAL ?= 1
