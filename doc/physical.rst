@@ -169,23 +169,33 @@ covers the 30 ps that the receiver assumes with any wire.
 
 The port delays count from a virtual clock, ``clk_ports``, which stands for
 the clock at the flops of the neighbouring stops and the L1. We assume those
-flops sit on a clock tree like ours, so ``clk_ports`` reaches them when our
-clock reaches our registers, and a port's setup and hold are judged against
-the same tree on both sides. Synthesis reads a virtual clock that way by
-itself. The router would count the delays from the ideal clock edge, which
-sets the whole tree against the inputs' hold and the outputs' setup, so a
-hook before the clock tree has it give ``clk_ports`` the arrival of our clock
-at the registers as source latency from then on (``tools/README.rst``). The
-early value is the soonest arrival and the late value the latest, so the
-spread of the tree counts against every port. Before the tree is built both
-clocks are ideal. On the routed ring stop, for example, the constraints that
-the router writes give ``clk_ports`` a source latency of 81 ps early and
-147 ps late, so an input whose minimum delay is 30 ps arrives no sooner than
-111 ps after the ideal edge.
+flops sit on a clock tree like ours in the same corner, so ``clk_ports``
+reaches them when our clock reaches our registers, and a port's setup and
+hold are judged against the same tree on both sides. Synthesis reads a
+virtual clock that way by itself. The router would count the delays from the
+ideal clock edge, which sets the whole tree against the inputs' hold and the
+outputs' setup, so a hook before the clock tree has it give ``clk_ports`` the
+arrival of our clock at the registers as source latency from then on
+(``tools/README.rst``). The early value is the soonest arrival and the late
+value the latest, so the spread of the tree counts against every port.
+Before the tree is built both clocks are ideal.
 
-Setup is timed at the slow corner (``WC``, the kit's SS libraries) and hold
-at the fast corner (``BC``, FF). The macros have one Liberty view, which is
-read for both corners.
+Setup and hold are timed at the slow corner (``WC``, the kit's SS libraries)
+and at the fast corner (``BC``, FF). The macros have one Liberty view, which
+is read for both corners. Each corner is timed in a timing mode of its own,
+because a clock has one latency in each mode, and the tree at ``BC`` is about
+half as deep in time as at ``WC``. With both corners in one mode the latency
+of ``clk_ports`` ran from the soonest arrival at ``BC`` to the latest at
+``WC``, 95 to 187 ps in the ring stop's attempt 6 (section Ring stop alone).
+At ``BC`` an output's hold was then judged against a neighbour whose clock
+came about 90 ps after ours, and at ``WC`` an input's hold and an output's
+setup against one whose clock came as much before ours, although both blocks
+sit in the same corner. ``syn/corner_modes.tcl`` sets up the modes (section
+The flow's settings). On
+the routed ring stop, for example, the constraints give ``clk_ports`` a
+source latency of 145 ps early and 152 ps late at ``WC`` and of 77 ps and
+83 ps at ``BC``, so at ``BC`` an input whose minimum delay is 30 ps arrives no
+sooner than 107 ps after the ideal edge.
 
 What the budgets ask of the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -209,7 +219,17 @@ easy. Three paths are not plain flop outputs.
   pin of the agent. Its arrival at the gate depends on how the layout
   buffers that net of some 48,000 loads. At reset release the gate cannot
   change the output, because the same reset holds the valid flops clear
-  until the next edge, but the path is timed in full.
+  until the next edge, but the path is timed in full. The stop's ``act``,
+  which qualifies every take and injection, is gated the same way. A
+  registered enable in place of ``rst_ni`` (the stop's ``live_q``, reset
+  with the stop and set in every cycle after it) was tried and is not used.
+  It gives the same outputs from the first clock edge on, but a flop cannot
+  keep them low before that edge when the reset is low from time zero with
+  no falling edge, and the gate exists for that case. At the top the stop's
+  reset is the synchronizer's output, which starts low with no edge whenever
+  its flops start at 0, as they can in Verilator runs from a random state.
+  All six four-agent ``read_miss`` runs tried that way stopped at the first
+  clock edge on the stop's assertion that nothing valid leaves in reset.
 * ``core_req_ready_o`` depends on the address of ``core_req_i`` through the
   merge limit, which compares it with the lines of the MSHRs
   (``tst_core_merge_limit``). That path has 600 ps of input delay and
@@ -359,6 +379,10 @@ The flow's settings
    * - ``HOLD_SLACK_MARGIN``
      - 10 ps
      - a little margin for the routed wires at the fast corner
+   * - ``PLATFORM_TCL``
+     - ``syn/corner_modes.tcl``
+     - one timing mode for each corner, so that the port clock has each
+       corner's own latency (section Constraints)
 
 Setup repair runs in full. The bounds that the 16-set build had
 (``TNS_END_PERCENT`` 10, ``SKIP_LAST_GASP``, ``SKIP_INCREMENTAL_REPAIR``)
@@ -370,10 +394,18 @@ input is tied high, so the flow's tie repair gives some 37,000 flops a tie
 cell each in the floorplan step. The router merges neighbouring tie cells
 again in its first repair, because ``TIE_SEPARATION`` stays at 0.
 
-Five hooks are used. ``syn/data_pins_only.tcl`` turns the recovery and
-removal checks off in the floorplan and global placement steps, because the
-synchronized reset drives some 48,000 flops unbuffered until the resize step
-buffers it and would otherwise lead every repair. The checks are on again from
+Six hooks are used. ``syn/corner_modes.tcl`` takes the place of the
+platform's ``PLATFORM_TCL``, which it sources, and so runs at the start of
+every step before the libraries are read. It reads the libraries of each
+corner, defines one mode and one scene for each corner, leaves out the
+flow's own ``define_corners``, which would put both corners into one mode,
+and reads every SDC of the step into each mode. The constraints that a step
+writes are those of one mode, and the next step reads them into both again,
+where the port clock follows each corner's tree anew.
+``syn/data_pins_only.tcl`` turns the recovery and removal checks off in the
+floorplan and global placement steps, because the synchronized reset drives
+some 48,000 flops unbuffered until the resize step buffers it and would
+otherwise lead every repair. The checks are on again from
 the resize step on, and at sign-off. ``syn/macro_fence.tcl`` runs before
 macro placement and gives the macro placer a fence ``MACRO_EDGE_CLEARANCE``
 inside the core on every side. The placer pushes macros to the edge of its
@@ -465,8 +497,8 @@ Results
 -------
 
 The pass criteria are: every net routed, no DRC violation from the router,
-no negative setup slack at ``WC`` and no negative hold slack at ``BC`` at
-333 MHz on the extracted layout.
+and no negative setup or hold slack at either corner at 333 MHz on the
+extracted layout, as ``syn/pnr_report.py`` checks them.
 
 Full size
 ~~~~~~~~~
@@ -645,7 +677,7 @@ Ring stop alone
 
 To have the flow, its hooks and the table script tried end to end on a
 block that fits the machine's present load, one unit at full size is laid out
-as well. The ring stop (``tst_ring_stop``, 7,214 cells, estimate slack 15 ps
+as well. The ring stop (``tst_ring_stop``, 7,194 cells, estimate slack 25 ps
 at synthesis) was chosen because it holds the ring inputs and outputs.
 
 .. list-table::
@@ -672,8 +704,9 @@ at synthesis) was chosen because it holds the ring inputs and outputs.
        time, against the 30 ps minimum input delay and the port buffer.
        ``syn/hold_repair.tcl`` came from this.
    * - 4
-     - the end, met (table below), under the old port budgets of a third of
-       the cycle
+     - the end, met under the old port budgets of a third of the cycle, with
+       both corners in one mode: setup +1.9 ps at ``WC`` and +465.1 ps at
+       ``BC``, hold +5.4 ps and +2.5 ps, 14,885 hold buffers, 2,435 um2
    * - 5
      - the end, under the new budgets with a fault that gave the ring
        outputs 2,250 ps of output delay instead of 2,100 ps: routed, no DRC
@@ -686,33 +719,75 @@ at synthesis) was chosen because it holds the ring inputs and outputs.
      - the clock tree step, under the budgets of section Constraints and
        without ``REMOVE_ABC_BUFFERS``: the flow's hold repair stopped at its
        cap after 2,434 buffers, and ``syn/hold_repair.tcl`` ended with an
-       error when it reached the router's own buffer limit after 12,122 more,
-       with hold still -102.8 ps at ``ring_data_o[6]``. Not met.
+       error when it reached its own bound of about one buffer for each cell
+       of the design after 12,122 more, with hold still -102.8 ps at
+       ``ring_data_o[6]``. Not met.
+   * - 7
+     - the floorplan step, with the first version of
+       ``syn/corner_modes.tcl``, which left the flow's ``CORNERS`` unset. The
+       flow's power report then found two scenes and no corner named, and
+       stopped.
+   * - 8
+     - the end, met, with each corner in its own mode and the ring stop's
+       valids gated with a registered enable instead of ``rst_ni`` (section
+       What the budgets ask of the RTL), which was not kept: setup +72.1 ps
+       at ``WC`` and +326.6 ps at ``BC``, hold +52.9 ps and +7.9 ps, 6,943
+       hold buffers, 1,821 um2
+   * - 9
+     - the end, met (table below), with each corner in its own mode
 
-Attempts 5 and 6 ran with ``PNR_CORES=2`` at a load of 50 to 80 on 8 cores.
-The hold at the ring data outputs needs padding on every bit of the late
-multiplexer, from the data array's register as well as from the ring stop's
-own, and the unit alone did not get there under the new budgets. The
-multiplexer, or a minimum input delay of ``data_payload_i`` that stands for
-the data array's register, is where we would look next.
+Attempt 6 fell short because of the port clock, not the late multiplexer. With
+both corners in one mode, ``clk_ports`` had a latency of 95 ps early and 187
+ps late after the tree, while our own tree's arrivals at each corner lay
+within about 10 ps of each other. Every output then had to hold until about 90
+ps after our tree's arrival at ``BC``, on top of the 60 ps uncertainty and the
+receiver's 20 ps, and every input likewise at ``WC``. At the start of the
+clock tree step's hold repair, 2,633 ends were short by up to 121.7 ps and by
+174,660 ps in all. The late multiplexer was squeezed from both sides, because
+the same 90 ps also came off its setup at ``WC``: its path from
+``data_payload_i`` to ``ring_data_o`` had to take at least 153 ps at ``BC``
+and at most 347 ps at ``WC``, and a chain of hold buffers is about twice as
+slow at ``WC``. The kind of buffer was not the limit. With a mode for each
+corner, attempt 9 started that repair with 2,606 ends short by up to 35.1 ps
+and by 55,655 ps in all, and the same small buffers (``BUFx2``) met hold at
+both corners.
 
-Attempt 4 was measured by ``make pnr-unit UNIT=ring`` with
-``PNR_CORES=3`` on the previous version, in 5 minutes 17 seconds of wall
-time at a load of about 70 on 8 cores. The table is the script's own:
+Attempt 9 was measured by ``make pnr-unit UNIT=ring PNR_CORES=3`` on this
+version, in 1 minute 13 seconds of wall time, synthesis included, at a load
+of 10 to 20 on 8 cores. Synthesis gave 7,194 cells with an estimate slack of
+25 ps. The table is the script's own:
 
 .. code-block:: text
 
-   | layout | routed | DRC | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | cell area (um2) | die (um) | runtime (min) | met |
-   | ------ | ------ | --- | ------------- | ------------ | ------------- | ------------ | --------------- | -------- | ------------- | --- |
-   | ring   | yes    | 0   | 1.9           | 5.4          | 465.1         | 2.5          | 2,435           | 71 x 71  | 3             | yes |
+   | layout | routed | DRC | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | cell area (um2) | die (um) | runtime (min) | peak memory (GB) | met |
+   | ------ | ------ | --- | ------------- | ------------ | ------------- | ------------ | --------------- | -------- | ------------- | ---------------- | --- |
+   | ring   | yes    | 0   | 52.6          | 51.8         | 307.7         | 7.5          | 1,784           | 71 x 71  | 1             | 0.6              | yes |
 
 Every net is routed, the router reports no violation, and setup and hold are
-met at both corners with no exception in the SDC. Hold is met by padding.
-The second hold repair added 12,444 buffers to the 2,441 of the first, and
-the cell area grew from 1,433 um2 in attempt 3 to 2,435 um2. The setup slack
-at ``WC`` fell from 18.7 ps to 1.9 ps. The worst setup path now runs from
-``ring_data_i[549]`` into a data register through three buffers that hold
-repair put before that register for its short paths.
+met at both corners with no exception in the SDC. Hold is met by padding:
+the flow's repair in the clock tree step added 2,419 buffers and stopped at
+its cap, ``syn/hold_repair.tcl`` added 3,954 and met hold, and the repair
+after global routing added 134, 6,507 in all against 14,885 in attempt 4.
+The worst setup path runs from ``ring_data_i[536]`` to ``ret_o[29]``, and
+the worst hold path at ``BC`` from ``ring_data_i[458]`` into ``data_q[458]``.
+The paths of the ring outputs that the RTL section names have, with the
+extracted wires:
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - setup at ``WC`` (ps)
+     - hold at ``BC`` (ps)
+   * - ``data_payload_i`` to ``ring_data_o`` through the late multiplexer
+     - +248.9
+     - +10.2
+   * - ``data_late_q`` to ``ring_data_o``
+     - +283.7
+     - +10.2 or more
+   * - ``rst_ni`` to the ring valids, with the 400 ps of the unit alone
+     - +168.0
+     - +54.7
 
 Equivalence
 -----------
