@@ -547,3 +547,156 @@ Rows marked open are listed in the README's known issues.
      - ``full_ring_small/slot_use``, ``full_ring/slot_use``, the proof
        ``ring_slot_bound``, and the same test on copies of the design with
        other reservation rules
+   * - F35
+     - A stop holds a line written by its L1. A GETS draws a downgrade, which
+       the L1 answers dirty, and a GETM that passes just before or after it
+       draws P. The P answer had its own clean probe answer, or was decided
+       before the dirty answer reached the snoop tag copy, and left clean, so
+       memory would later keep the old line.
+     - serious
+     - The outbound pool keeps the lines of the last four dirty L1 answers,
+       and stage 1 ORs a matching record into a P answer's dirty bit. P
+       messages already queued at the answer take a per-entry flag at
+       injection. Four records suffice because the probe service holds four
+       probes and writes the tags in answer order.
+     - ``four_agents/dirty_prio_after_downgrade`` (GETM offsets -12 to +24)
+       in ``four_agents`` and ``four_agents_one_ring_no_exclusive``, in
+       ``full_ring`` under ``make regress``, ``dv/unit/snoop_engine``
+       ``dirty_race``, the assertion ``a_prio_leaves_dirty``
+   * - F36
+     - The L1 answers an MSHR's invalidation from its writeback buffer and
+       sends the writeback after the answer. The writeback was kept and
+       written after the MSHR's next grant of the line, clearing the granted
+       copy's L1 bits, so a later GETS was answered without a probe and the
+       L1's newer store was lost.
+     - serious
+     - A writeback is written only while the MSHR that holds the line, or
+       else the tags, count the L1 unique. Answered MSHR probes whose done
+       pulse is still on its way count as crossing. The interface page states
+       the drop rule as the L1 sees it.
+     - ``four_agents/wb_after_probe_answer`` in ``four_agents`` and
+       ``four_agents_one_ring_no_exclusive``, in ``full_ring`` under ``make
+       regress``, ``dv/unit/core_port`` ``wb_crossed_snoop`` and
+       ``wb_crossed_mshr``
+   * - F37
+     - A downgrade answered from the L1's writeback buffer left the line
+       counted as held by the L1. The crossing writeback was dropped without
+       clearing anything, and a queued UPGRADE was granted unique with one
+       dataless beat to an L1 that had no copy.
+     - serious
+     - A dropped writeback clears the L1 bits in the MSHR of its line (which
+       ignores the clear once it has answered the L1 again) or in the tags,
+       so the UPGRADE is answered with two data beats.
+     - ``four_agents/upgrade_after_wb_probe`` in ``four_agents`` and
+       ``four_agents_one_ring_no_exclusive``, in ``full_ring`` under ``make
+       regress``, ``dv/unit/core_port`` ``wb_crossed_mshr``
+   * - F38
+     - A writer's GETM passes a stop whose reads-only hand-on waits for its
+       probe answer. The hand-on left without store-pending, a reader on the
+       way copied a token from it, and the writer waited for ever one token
+       short (or P reached a stop that no longer wanted it).
+     - serious
+     - A queued hand-on stays open until it leaves, and every passing GETM or
+       COLLECT sets its store-pending. The message-level model then showed a
+       reader named by the hand-on that lies past the writer waiting for
+       ever, so a reader that has recorded a GETM or COLLECT may copy from a
+       store-pending message and sends the token on with its record (take
+       rule 3).
+     - ``four_agents/hand_on_passed_by_getm`` in ``four_agents`` and
+       ``four_agents_one_ring_no_exclusive``, in ``full_ring`` under ``make
+       regress``, ``dv/unit/snoop_engine`` ``queued``, ``make -C model
+       cases`` (``handon_store_pending``, ``copy_with_write_record``)
+   * - F39
+     - A queued victim with P was extended as a P answer instead of turned
+       round. It left with dest naming the home stop and fdest a reader, a
+       writer without P took it, and the merge dropped the reader because
+       dest named the home stop, so the read was never answered.
+     - serious
+     - A queued message whose dest names the home stop is a victim or return.
+       Any request turns one with P round to its source, and only then is it
+       extended as an answer. The merge ignores a dest and an fdest that name
+       a memory stop each on its own.
+     - ``four_agents/victim_turn_round`` in ``four_agents`` and
+       ``four_agents_one_ring_no_exclusive``, ``dv/unit/snoop_engine``
+       ``queued``, ``dv/unit/mshr_file`` ``getm``, ``make -C model cases``
+       (``victim_turned_round``)
+   * - F40
+     - A one-token return is looked up between the evict unit's take of a
+       victim with P and 15 tokens and its tag write. Stage 1 saw 15 tokens
+       in the tag copy and absorbed the return into the leaving way, so a
+       token was lost. A request that passed after the entry was claimed
+       could be answered from the stale tags as well.
+     - serious
+     - Stage 0 compares the line with every valid victim entry, and stage 1
+       counts no tag tokens of a line that an entry holds, so the return is
+       re-injected and a request is answered from the entry alone.
+     - ``dv/unit/snoop_engine`` ``victim_return`` and the assertion
+       ``a_absorb_not_victim``. ``four_agents/return_meets_victim`` sweeps
+       the race at the top level, but it did not reproduce the loss on the
+       design before the fix.
+   * - F41
+     - While the other stops keep the request subring full, a buffered
+       return is never looked up, because lookups take cycles with no
+       request. A writer that holds P and 15 tokens waits for the last one as
+       long as the load lasts.
+     - serious
+     - A return that has waited N cycles makes its stop reserve its home slot
+       on the request subring. The slot comes back free of other stops'
+       requests within 2N - 1 cycles, so a return is looked up within
+       (R + 2) x N cycles of its arrival for R return-buffer entries (64 at
+       full size, 24 in the 6-stop build).
+     - ``four_agents/return_under_load`` in ``four_agents`` and
+       ``four_agents_one_ring_no_exclusive``, ``dv/unit/snoop_engine``
+       ``return_wait``, ``dv/unit/ring_stop`` full-load tests, the proof
+       ``ring_slot_bound``, the assertion ``a_lookup_within_bound``
+   * - F42
+     - An APB read whose setup phase falls in the first two cycles after
+       ``rst_ni`` rises is held by ``apb_pready_o`` low until the register
+       block leaves reset, and then completes with 0 (ID read 0).
+     - moderate
+     - An access phase held by ``apb_pready_o`` low decodes again in each
+       cycle, so it completes with the registers as they are out of reset.
+     - ``one_agent/apb_after_reset`` and the same test in ``four_agents``
+       and ``four_agents_one_ring_no_exclusive``, ``dv/unit/regs``
+       ``reset_release``, the assertion ``a_response_decoded``
+   * - F43
+     - A hit of a line that the L1 has just written back took 11 to 14
+       cycles when accepted 2 to 6 cycles after the writeback's last beat,
+       because the hit pipeline replayed it until the writeback's tag write
+       was done.
+     - moderate
+     - The writeback's lookup starts at its first beat, the hit pipeline
+       takes no request in the cycle after a last beat, and a hit in stage 3
+       takes over the writeback's tag write.
+     - ``four_agents/hit_after_writeback`` in ``four_agents`` and
+       ``four_agents_one_ring_no_exclusive``, ``dv/unit/core_port``
+       ``hit_after_wb``
+   * - F44
+     - One return taken into the return buffer advanced the returns counter
+       by 2, because the ring stop and the snoop engine both counted it.
+     - minor
+     - The snoop engine counts returns taken into the buffer and the ring
+       stop only the returns it makes.
+     - ``four_agents/returns_counter`` in ``four_agents`` and
+       ``four_agents_one_ring_no_exclusive``, ``dv/unit/ring_stop``
+   * - F45
+     - Every port had a maximum delay of a third of the cycle in and out. A
+       stop could drive its ring output as late as two thirds into the cycle
+       while the next stop timed its ring input from one third, so both met
+       their constraints and the link between them missed by a third of the
+       cycle. The L1 and APB sides had the same fault.
+     - serious
+     - Port budgets that close over one link: the sender's launch share, the
+       wire and the receiver's capture share add up to the period less the
+       uncertainty (physical page, Constraints).
+     - ``make synth``, ``make pnr-unit UNIT=ring``, ``make pnr``
+   * - F46
+     - The slow and fast corners were timed in one mode, so the port clock
+       that follows our tree took one latency for both. At the fast corner
+       every output's hold was judged against a neighbour clocked about 90 ps
+       after us, and the ring stop laid out alone could not meet hold under
+       the budgets of F45.
+     - serious
+     - Each corner is timed in a mode of its own, so the port clock takes
+       that corner's tree latency.
+     - ``make pnr-unit UNIT=ring``, ``make pnr``
