@@ -210,8 +210,15 @@
       if (!results[read_ticket].done || !results[write_ticket].done) begin
         env::fail("victim turn round: a request was left open");
       end
-      expect_writer(addr, writer, "victim turn round");
-      expect_whole_at(writer, addr, "victim turn round");
+      // Stop 3 takes the turned-round victim on its way to stop 4 and writes.
+      // The message carried store-pending and fdest 4, so stop 3 then sends
+      // everything on to stop 4, which drops its record of stop 3 when it
+      // takes P and keeps the line (protocol chapter, take rule 4 and records).
+      if (!ref_writer.exists(addr) || ref_writer[addr] != writer) begin
+        env::fail($sformatf("victim turn round: line %h was last written by stop %0d, expected %0d",
+                            addr, ref_writer.exists(addr) ? ref_writer[addr] : 99, writer));
+      end
+      expect_whole_at(reader, addr, "victim turn round");
 
       // Stop 4 takes stop 1's other lines of the set, so the next round starts clean
       for (int unsigned way = 1; way <= CFG.WAYS; way++) begin
