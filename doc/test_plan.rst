@@ -1134,6 +1134,9 @@ The assumptions of each harness are:
 * ``mshr_single_writer``: the file, the stop and the core port keep each
   handshake, every take is one the entry accepts, and the line has at most
   16 tokens and one P. Allocations and holder notes carry legal line states.
+  The core port clears the entry's L1 copy for a dropped writeback only in an
+  entry that answers the L1 and counts it neither unique nor is given a
+  unique copy by a holder note in that cycle.
 * ``evict_entries``: a claim comes from a request of its line in the snoop
   pipeline, and the takers refuse an offer while its line is there. A claim
   of an entry already handed to a COLLECT leaves the COLLECT nothing to

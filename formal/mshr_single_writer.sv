@@ -27,6 +27,7 @@ module mshr_single_writer (
   input tst_pkg::probe_kind_e                                              probe_done_kind_i,
   input logic                                                              probe_had_copy_i,
   input logic                                                              probe_dirty_i,
+  input logic                                                              l1_lost_i,
   input logic                                                              fill_done_i,
   input logic                                                              load_sent_i,
   input logic                                                              load_data_i
@@ -64,6 +65,7 @@ module mshr_single_writer (
   logic         rsp_has_data_o;
   logic         probe_req_o;
   probe_kind_e  probe_kind_o;
+  logic         l1_unique_o;
   logic         fill_req_o;
   logic         load_req_o;
   logic         err_overflow_o;
@@ -85,6 +87,17 @@ module mshr_single_writer (
   always_comb begin
     if (!started_q) assume (!rst_ni);
     else assume (rst_ni);
+  end
+
+  // The core port drops a writeback, and clears the entry's L1 copy, only in
+  // an entry that answers the L1 and does not count it unique. A holder note
+  // that gives the entry a unique L1 copy in the same cycle would mean the
+  // tags count the L1 unique, and such a writeback is written, not dropped.
+  always_comb begin
+    if (l1_lost_i) begin
+      assume (!free_o && view_o.kind != REQ_COLLECT && !l1_unique_o);
+      assume (!(holder_i.valid && holder_i.state.l1_unique));
+    end
   end
 
   // What the entry holds, from its ports alone
