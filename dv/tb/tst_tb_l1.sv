@@ -54,6 +54,7 @@ module tst_tb_l1 #(
     longint unsigned offer_cycle;
     longint unsigned accept_cycle;
     longint unsigned first_beat_cycle;
+    longint unsigned taken_cycle;
     grant_e grant;
     bit has_data;
     int unsigned beats;
@@ -87,6 +88,7 @@ module tst_tb_l1 #(
   bit wb_held[line_addr_t];
   line_data_t wb_line[line_addr_t];
   bit rsp_open[line_addr_t];
+  bit wb_answered[line_addr_t];
 
   // Channel state
   entry_t table_q[Ids];
@@ -252,6 +254,16 @@ module tst_tb_l1 #(
     table_q[id].done = 1'b1;
   endfunction
 
+  // A writeback dropped because we answered a probe from the buffer must show
+  // its first beat before we take another response for its line. The ready is
+  // registered, so while such a beat is due we raise it only for a beat whose
+  // line we already know: one that waits, or the second beat of a response.
+  function automatic bit rsp_waits_for_writeback();
+    if (wb_answered.size() == 0) return 1'b0;
+    if (!core_rsp_valid_i || core_rsp_ready_o && core_rsp_i.last) return 1'b1;
+    return wb_answered.exists(table_q[core_rsp_i.id].addr);
+  endfunction
+
   // Responses to one line come in acceptance order
   function automatic void check_order(int unsigned id);
     line_addr_t addr = table_q[id].addr;
@@ -280,6 +292,7 @@ module tst_tb_l1 #(
     env::count_cover({"probe ", probe.kind.name()});
     if (wb_held.exists(addr) && state_of(addr) == L1_INVALID) begin
       env::count_cover("probe answered from the writeback buffer");
+      if (!(wb_second_beat && wb_q[0] == addr)) wb_answered[addr] = 1'b1;
       had_copy = 1'b1;
       dirty = 1'b1;
       value = wb_line[addr];
@@ -320,7 +333,15 @@ module tst_tb_l1 #(
   function automatic void take_beat();
     int unsigned id = 32'(core_rsp_i.id);
     entry_t entry = table_q[id];
-    if (!rsp_in_beat) check_order(id);
+    if (!rsp_in_beat) begin
+      check_order(id);
+      table_q[id].taken_cycle = now;
+      if (wb_answered.exists(entry.addr)) begin
+        env::fail($sformatf(
+                  "L1 %0d: response %0d for line %h taken before its writeback's first beat",
+                  stop, id, entry.addr));
+      end
+    end
     if (rsp_in_beat && id != rsp_current_id) begin
       env::fail($sformatf(
                 "L1 %0d: response %0d interleaved with response %0d", stop, id, rsp_current_id));
@@ -404,6 +425,7 @@ module tst_tb_l1 #(
       wb_held.delete();
       wb_line.delete();
       rsp_open.delete();
+      wb_answered.delete();
       wb_start.delete();
       for (int id = 0; id < Ids; id++) table_q[id].used = 1'b0;
       req_q.delete();
@@ -423,6 +445,7 @@ module tst_tb_l1 #(
       bit wb_busy;
       bit answer_busy;
       bit opened;
+      bit rsp_ready;
 
       // Ready outputs of the L2 stay low in reset; note the first request slot after it
       if (core_req_ready_i && first_ready_cycle[stop] == 0) first_ready_cycle[stop] = now;
@@ -513,7 +536,7 @@ module tst_tb_l1 #(
         probe_q.push_back(probe);
         probe_announced = 1'b0;
       end
-      core_rsp_ready_o <= (fixed_timing || !env::chance(knob_rsp_stall)) && !rsp_hold[stop];
+      rsp_ready = (fixed_timing || !env::chance(knob_rsp_stall)) && !rsp_hold[stop];
       probe_ready_o <= (fixed_timing || !env::chance(knob_probe_stall)) &&
           (probe_accept_hold[stop] == 0 ||
            probe_announced && now + 1 >= probe_first_cycle + 64'(probe_accept_hold[stop]));
@@ -580,6 +603,8 @@ module tst_tb_l1 #(
           void'(wb_q.pop_front());
           wb_second_beat = 1'b0;
         end else begin
+          wb_first_beat_cycle[stop] = now;
+          wb_answered.delete(wb_q[0]);
           wb_second_beat = 1'b1;
           wb_beat_time   = now + 64'(wb_hold_cycles);
         end
@@ -605,6 +630,8 @@ module tst_tb_l1 #(
           core_wb_valid_o <= 1'b0;
         end
       end
+
+      core_rsp_ready_o <= rsp_ready && !rsp_waits_for_writeback();
 
       // Next request. We take its kind from the copy as this cycle leaves it,
       // and queued accesses that the copy can serve complete here without one.
@@ -721,6 +748,7 @@ module tst_tb_l1 #(
     results[ticket].offer_cycle = table_q[id].offer_cycle;
     results[ticket].accept_cycle = table_q[id].accept_cycle;
     results[ticket].first_beat_cycle = table_q[id].first_beat_cycle;
+    results[ticket].taken_cycle = table_q[id].taken_cycle;
     table_q[id].used = 1'b0;
   endtask
 

@@ -139,6 +139,7 @@ package tst_tb_pkg;
     longint unsigned offer_cycle;
     longint unsigned accept_cycle;
     longint unsigned first_beat_cycle;
+    longint unsigned taken_cycle;
     longint unsigned done_cycle;
     line_data_t data;
   } result_t;
@@ -236,15 +237,16 @@ package tst_tb_pkg;
   // later commands for the line queue while its beats go out, and the L1
   // offers no request until every writeback is done and l1_wb_req_gap cycles
   // have passed after the last beat was accepted (0 is the next cycle).
-  // wb_last_beat_cycle notes that beat's cycle. l1_wb_start_hold delays the
-  // first beat of every writeback by that many cycles after the line entered
-  // the buffer.
+  // wb_last_beat_cycle notes that beat's cycle, wb_first_beat_cycle that of
+  // the last first beat. l1_wb_start_hold delays the first beat of every
+  // writeback by that many cycles after the line entered the buffer.
   bit [MaxStops-1:0] l1_wb_on_probe;
   int unsigned l1_wb_start_hold[MaxStops];
   int unsigned probe_accept_hold[MaxStops];
   bit [MaxStops-1:0] l1_evict_early;
   int unsigned l1_wb_req_gap[MaxStops];
   longint unsigned wb_last_beat_cycle[MaxStops];
+  longint unsigned wb_first_beat_cycle[MaxStops];
 
   // Statistics
   longint unsigned first_ready_cycle[MaxStops];
