@@ -152,21 +152,27 @@
   // The L1 asks twice for a line with read-unique. The first is granted with
   // all 16 tokens and stored, so the second waits for an invalidation. The L1
   // moves the line into its writeback buffer as the probe arrives and answers
-  // from there. The two beats follow the answer 0 to 12 cycles after the move,
-  // so the L2 must drop them. The second request is then granted with the
-  // first store, and the L1 stores again. Another agent reads the line at once
-  // or 24 cycles later, which must draw a downgrade and see the second store,
-  // and so must a load after the line went home.
+  // from there. The first beat follows 0 to 20 cycles after the move, always
+  // after the answer, so the L2 must drop the writeback. The L1 takes the
+  // second grant only after that beat (interface chapter, Writebacks), and in
+  // the later rounds the grant waits for it, so the L2 must take the beat
+  // meanwhile. The second grant carries the first store, and the L1 stores
+  // again. Another agent reads the line at once or 24 cycles later, which must
+  // draw a downgrade and see the second store, and so must a load after the
+  // line went home.
+  localparam int unsigned WbAnswerHolds = 11;
+  localparam int unsigned WbAnswerWaitsNeeded = 8;
+
   task automatic test_wb_after_probe_answer();
     int unsigned holder = lost_stop(1, 1);
     int unsigned reader = lost_stop(14, 0);
     int unsigned loader = lost_stop(3, 3);
-    int moved = 0;
+    int waited = 0;
     need_agents(4);
     line_jobs = 2;
-    for (int unsigned round = 0; round < 2 * 7; round++) begin
-      int unsigned delay = 24 * (round / 7);
-      int unsigned hold = 2 * (round % 7);
+    for (int unsigned round = 0; round < 2 * WbAnswerHolds; round++) begin
+      int unsigned delay = 24 * (round / WbAnswerHolds);
+      int unsigned hold = 2 * (round % WbAnswerHolds);
       line_addr_t addr = env::line_at(0, round % 2, 7100 + round);
       string what = $sformatf("writeback after probe answer, beats %0d cycles late, read %0d cycles later",
                               hold, delay);
@@ -174,6 +180,8 @@
       int unsigned second_ticket;
       int unsigned read_ticket;
       longint unsigned asked;
+      longint unsigned first_beat;
+      result_t second;
       probe_answer_t answer;
 
       spec_restart();
@@ -185,14 +193,23 @@
       second_ticket = env::issue(agent_at(holder), OP_STORE, addr);
       wait_ticket(first_ticket);
       wait_ticket(second_ticket);
-      if (!results[second_ticket].sent || results[second_ticket].accept_cycle >=
-          results[first_ticket].first_beat_cycle) begin
+      second = results[second_ticket];
+      first_beat = wb_first_beat_cycle[holder];
+      if (!second.sent || second.accept_cycle >= results[first_ticket].first_beat_cycle) begin
         env::fail($sformatf("%s: the second read-unique was not accepted before the first answer (not built)",
                             what));
       end
-      if (lost_probe_after(holder, addr, results[first_ticket].first_beat_cycle, answer) &&
-          answer.had_copy && answer.dirty) begin
-        moved++;
+      if (!lost_probe_after(holder, addr, results[first_ticket].first_beat_cycle, answer) ||
+          !answer.had_copy || !answer.dirty || answer.first_cycle > second.first_beat_cycle) begin
+        env::fail($sformatf("%s: no dirty probe answer came between the grants (not built)", what));
+      end else if (first_beat <= answer.cycle || first_beat >= second.taken_cycle) begin
+        env::fail($sformatf(
+                  "%s: the writeback's first beat in %0d did not fall between the answer in %0d and the second grant in %0d (not built)",
+                  what, first_beat, answer.cycle, second.taken_cycle));
+      end else if (second.first_beat_cycle <= first_beat) begin
+        waited++;
+        $display("%s: the second grant, offered in %0d, waited for the writeback's first beat in %0d", what,
+                 second.first_beat_cycle, first_beat);
       end
       cycles(delay);
       asked = now;
@@ -212,7 +229,10 @@
       lost_read_back(addr, loader, what);
     end
     line_jobs = 1;
-    if (moved == 0) env::fail("writeback after probe answer: no probe was answered from the buffer");
+    if (waited < WbAnswerWaitsNeeded) begin
+      env::fail($sformatf("writeback after probe answer: the second grant waited for the writeback in %0d rounds, expected %0d or more",
+                          waited, WbAnswerWaitsNeeded));
+    end
   endtask
 
   initial begin
