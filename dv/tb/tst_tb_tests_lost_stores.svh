@@ -249,14 +249,17 @@
   // ---------------------------------------------------------------------------
   // The holder reads a line that another agent owns written, so its L1 has a
   // shared copy and its L2 one token. The L1 then offers an upgrade, and a
-  // second one 13 to 21 cycles later, about when the first is granted. A read
-  // from the stop upstream, 10 to 18 cycles after the first upgrade, passes
-  // while the first collects the tokens, so the hand-on to it needs a
-  // downgrade. On a longer ring both times grow by the owner's extra hops to
-  // the holder, which its answer travels. The L1 holds that probe for 10 cycles, moves the line into its
-  // writeback buffer meanwhile and answers from there. An upgrade answered
-  // after that finds no copy in the L1 and must carry two data beats, and a
-  // load after the line went home must see the last store.
+  // second one 11 to 19 cycles later, while the first still waits for its
+  // grant. A read from the stop upstream, 10 to 18 cycles after the first
+  // upgrade, passes while the first collects the tokens, so the hand-on to it
+  // needs a downgrade. On a longer ring both times grow by the owner's extra
+  // hops to the holder, which its answer travels. The L1 holds that probe for
+  // 10 cycles, moves the line into its writeback buffer meanwhile and answers
+  // from there. An upgrade answered after that finds no copy in the L1 and
+  // must carry two data beats, and a load after the line went home must see
+  // the last store. Every round must build this case.
+  localparam int unsigned UpgradeRounds = 5 * 3;
+
   task automatic test_upgrade_after_wb_probe();
     int unsigned holder = lost_stop(1, 1);
     int unsigned owner = lost_stop(3, 3);
@@ -265,8 +268,8 @@
     int collected = 0;
     int unsigned shift = hops(0, owner, holder) - 4;
     need_agents(4);
-    for (int unsigned round = 0; round < 5 * 3; round++) begin
-      int unsigned second = shift + 13 + 2 * (round / 3);
+    for (int unsigned round = 0; round < UpgradeRounds; round++) begin
+      int unsigned second = shift + 11 + 2 * (round / 3);
       int unsigned offset = shift + 10 + 4 * (round % 3);
       line_addr_t addr = env::line_at(0, round % 2, 7200 + round);
       string what = $sformatf("upgrade after writeback probe, second upgrade %0d, read %0d cycles after the first",
@@ -308,8 +311,10 @@
           env::fail($sformatf("%s: store %0d was not sent as an upgrade (not built)", what, index));
         end
       end
-      if (lost_probe_after(holder, addr, start, answer) && answer.had_copy && answer.dirty &&
-          answer.cycle < results[tickets[1]].first_beat_cycle) begin
+      if (!lost_probe_after(holder, addr, start, answer) || !answer.had_copy || !answer.dirty ||
+          answer.cycle >= results[tickets[1]].first_beat_cycle) begin
+        env::fail($sformatf("%s: no probe collected the copy before the second answer (not built)", what));
+      end else begin
         collected++;
         if (!results[tickets[1]].has_data) begin
           env::fail($sformatf(
@@ -320,9 +325,7 @@
       end
       lost_read_back(addr, loader, what);
     end
-    if (collected == 0) begin
-      env::fail("upgrade after writeback probe: no probe collected the copy before the second answer");
-    end
+    $display("upgrade after writeback probe: %0d of %0d rounds built", collected, UpgradeRounds);
   endtask
 
   initial begin
