@@ -826,21 +826,26 @@ Four agents (``dv/top/four_agents``)
      - Stop 1's L1 sends two read-unique requests for a line. After the first
        store the invalidation for the second arrives, and the L1 moves the
        line into its writeback buffer and answers from there, with the beats
-       0 to 12 cycles later. The second grant is stored too, and stop 0 reads
-       the line at once or 24 cycles later. Also in
+       0 to 20 cycles later. The L1 takes the second grant only after the
+       writeback's first beat (interface chapter, Writebacks), stores it too,
+       and stop 0 reads the line at once or 24 cycles later. Also in
        ``four_agents_one_ring_no_exclusive``.
-     - Stop 0's read draws a probe of stop 1's L1 that finds the copy, every
+     - In every round the dirty answer comes between the two grants and the
+       first writeback beat between the answer and the second grant, and in
+       at least 8 of the 22 rounds the second grant waited for that beat.
+       Stop 0's read draws a probe of stop 1's L1 that finds the copy, every
        load sees the second store, the line goes home with it and a load from
        memory sees it.
    * - ``upgrade_after_wb_probe``
      - Stop 1's L1 holds a shared copy of a line that stop 3 wrote, and
-       offers two upgrades 13 to 21 cycles apart. Stop 0 reads 10 to 18
-       cycles after the first, so the hand-on to it needs a downgrade, which
-       the L1 takes 10 cycles late after moving the line into its writeback
-       buffer. Also in ``four_agents_one_ring_no_exclusive``.
-     - An upgrade answered after a probe collected the copy carries two data
-       beats, every load sees the last store, also after the line went home,
-       and at least one round has such a probe.
+       offers two upgrades 11 to 19 cycles apart, the second before the first
+       is granted. Stop 0 reads 10 to 18 cycles after the first, so the
+       hand-on to it needs a downgrade, which the L1 takes 10 cycles late
+       after moving the line into its writeback buffer. Also in
+       ``four_agents_one_ring_no_exclusive``.
+     - In each of the 15 rounds both stores go out as upgrades and a probe
+       collects the copy before the second answer, which carries two data
+       beats. Every load sees the last store, also after the line went home.
    * - ``hand_on_passed_by_getm``
      - Stop 3 reads a line from memory stop 2 with stop 1's read recorded, so
        it owes stop 1 a hand-on of 14 tokens, which waits behind data slots
