@@ -23,8 +23,8 @@ the data array, the MSHR file, the core port, the eviction unit and the
 register block. The glue between them (the reset synchronizer, the error and
 event gathering) stays in the top module. Both netlists below were
 synthesized from this version's RTL under the port budgets of section
-Constraints. The layout attempts of section Results ran on an older
-netlist of 394,893 cells.
+Constraints. Attempt 3 of section Results ran on the kept-unit netlist
+below, attempts 1 and 2 on an older one of 394,893 cells.
 
 .. list-table::
    :header-rows: 1
@@ -35,15 +35,15 @@ netlist of 394,893 cells.
      - area (um2)
      - slack by synthesis's layout estimate
    * - flat, ``make synth``
-     - 389,933
-     - 63,361
-     - 159,398
-     - +14 ps
+     - 399,233
+     - 64,252
+     - 159,980
+     - +58 ps
    * - units kept, ``make pnr``
-     - 407,448
-     - 62,860
-     - 160,350
-     - +53 ps
+     - 412,461
+     - 63,736
+     - 161,058
+     - +34 ps
 
 The 16-set build (``BuildSmall``: two rings, the exclusive grant, 16 sets,
 16 MSHRs, 282,641 cells with its tag arrays in flops) stays as
@@ -258,19 +258,19 @@ slower one, which it does when the estimate misses by more than 15%. A
 smaller miss is printed as ``missed`` and the target still succeeds, so that
 the layout targets can go on.
 
-Measured by ``make synth`` on this version with ``SYNTH_THREADS=4`` and the
+Measured by ``make synth`` on this version with ``SYNTH_THREADS=2`` and the
 port budgets of section Constraints, as printed:
 
 .. code-block:: text
 
-   estimate slack 14 ps at 3000 ps, met (the layout estimate, the synthesis figure)
-   estimate latest path g_ring[0].g_present.u_snoop_engine.u_pipe.s1_addr[33]$_DFF_PN0_/QN to u_mshr_file.g_entry[0].u_entry.view_q[2]$_DFF_PN0_/D, depth 71 cells, slack 13.9 ps, paths in build/synth/estimate.txt
-   ideal-clock slack -847.3 ps, total -6236 ns, timed before repair
-   cells 389933, registers 63361, area 159397.7 um2
+   estimate slack 58 ps at 3000 ps, met (the layout estimate, the synthesis figure)
+   estimate latest path g_ring[0].g_present.u_snoop_engine.u_pipe.s1_addr[24]$_DFF_PN0_/QN to u_mshr_file.g_entry[0].u_entry.view_q[3]$_DFF_PN0_/D, depth 70 cells, slack 57.6 ps, paths in build/synth/estimate.txt
+   ideal-clock slack -572.3 ps, total -4643 ns, timed before repair
+   cells 399233, registers 64252, area 159980.4 um2
 
-The run took about 8 minutes of wall time at a load of 60 to 80 on 8 cores.
-Under the old budgets of a third of the cycle at every port, the same RTL
-gave +27 ps (389,752 cells) on a path of the same kind.
+The RTL before this version's repairs gave +14 ps (389,933 cells) under the
+same budgets, and +27 ps (389,752 cells) under the old budgets of a third of
+the cycle at every port, both on paths of the same kind.
 
 Deep paths
 ----------
@@ -292,47 +292,40 @@ the estimate leaves to layout.
      - from, to
    * - snoop engine of ring 0
      - MSHR file
-     - 13.9
-     - 71
-     - ``u_pipe.s1_addr[33]``, ``g_entry[0].u_entry.view_q[2]``
-   * - snoop engine of ring 0
-     - ring data output
-     - 66.2
-     - 5
-     - ``u_pool.sent_early_q``, ``ring_data_o[201]``
+     - 57.6
+     - 70
+     - ``u_pipe.s1_addr[24]``, ``g_entry[0].u_entry.view_q[3]``
    * - L1 request input
      - L1 request ready output
-     - 88.0
-     - 11
-     - ``core_req_i[9]``, ``core_req_ready_o``
-   * - ring request input
-     - ring stop of ring 1
-     - 93.0
-     - 43
-     - ``ring_req_i[44]``, a register of ``u_ring_stop``
+     - 59.4
+     - 10
+     - ``core_req_i[17]``, ``core_req_ready_o``
+   * - ring stop of ring 0
+     - ring data output
+     - 121.5
+     - 6
+     - ``data_late_q``, ``ring_data_o[164]``
    * - ring request input
      - MSHR file
-     - 100.0
-     - 39
-     - ``ring_req_i[44]``, ``hold_q[7]``
-   * - ring data input
-     - snoop engine of ring 0
-     - 133.5
-     - 37
-     - ``ring_data_i[531]``, a register of ``u_snoop_engine``
+     - 128.0
+     - 30
+     - ``ring_req_i[2]``, ``g_entry[11].u_entry.busy_match_q``
+   * - ring request input
+     - ring stop of ring 1
+     - 132.8
+     - 40
+     - ``ring_req_i[46]``, ``tok_q[4]``
    * - L1 writeback input
      - L1 writeback ready output
-     - 389.1
-     - 11
-     - ``core_wb_i[260]``, ``core_wb_ready_o``
+     - 157.3
+     - 49
+     - ``core_wb_i[258]``, ``core_wb_ready_o``
 
 All four register-to-register paths of the report run from the snoop
 engine's stage-1 address into MSHR entry view registers, and all four
 register-to-port paths end at ``ring_data_o`` through the late multiplexer.
-Every other pair of units has more slack than the fourth path of its kind:
-31.4 ps between registers, 66.8 ps from a register to an output and 133.5 ps
-from an input to a register. The report gives no more than four paths of a
-kind, so it does not rank those units further.
+The report gives no more than four paths of a kind, so it does not rank the
+other units further.
 
 The flow's settings
 -------------------

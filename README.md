@@ -119,8 +119,9 @@ each target are listed in `tools/README.rst`.
 
 Figures below were measured by the named test, run by `make test` in the
 second simulator with seed 1, unless another target is named. The load tests
-of `full_ring` have since moved to `make regress`, and CI runs them in
-`full_ring_small`. Targets are the requirements'.
+of `full_ring` run in `make regress`, and CI runs them in `full_ring_small`;
+their figures below were measured on this version by running those tests
+alone in the second simulator. Targets are the requirements'.
 
 | figure | target | measured | where |
 |---|---|---|---|
@@ -136,25 +137,24 @@ of `full_ring` have since moved to `make regress`, and CI runs them in
 | snoop answer at full load, one agent leaving reset late | 17 cycles, the specification's bound 6 + 2N-1 for N = 6 | 5 to 12 cycles | `four_agents/proto_slot_mark`, `proto_slot_mark_stop0` |
 | 14 agents store to one line, last store done | 400 cycles | 282 cycles, zero retries | `full_ring/all_writers`, `full_ring_small/all_writers` |
 | local request held behind data answers of its line group at full load | within the protocol chapter's bound (2N cycles after the last answer queued before its epoch flip) | 50 cycles behind 7 answers, 125 answers of the group leaving after it (`four_agents`); 415 cycles behind 14, 39 after it (`full_ring`, `make regress`); 511 behind 16 (`full_ring_small`) | `hold_bound` |
-| protocol models, every property | pass | pass, 171,160 and 324,402 states | `make model` |
+| protocol models, every property | pass | pass, 171,168 and 324,402 states; every case of `make -C model cases` refuted with its rule off | `make model` |
 | line and branch coverage of the RTL | 90% per unit and in total | 100% of line points and 99.3% of branch points in total (623 of 623, 852 of 858) over the 152 Verilator runs of CI, every unit at least 98.6% of branch points, 48 of 48 cover point bins hit | `make coverage` |
 | formal proofs of the ring stop's flow, the slot bound, the outbound queue, the MSHR entry's single writer and the evict unit's entries | every proof complete and passing | 5 of 5 complete and passing, every cover reached | `make formal` |
 | `.ci/run` on a clean clone, all six targets | about 30 minutes on 8 cores, well inside 2 hours on 2 | 30.9 minutes and 55 CPU minutes pinned to 2 cores (526 passed, 0 failed), 13.0 minutes and 84 CPU minutes on all 8 (526 passed, 0 failed) (`doc/test_plan.rst`, Cost of CI) | `.ci/run` |
-| full-size synthesis at the slow corner, 333 MHz | slack >= 0 | slack +27 ps by the layout estimate (met), latest path from the snoop engine of ring 0 into an MSHR entry's view register, 70 cells deep; 389,752 cells, 63,361 registers. Timed before repair with ideal clocks, worst slack -612 ps and total -4,853 ns (`doc/physical.rst`, Synthesis) | `make synth` |
+| full-size synthesis at the slow corner, 333 MHz, with the port budgets of `doc/physical.rst` | slack >= 0 | slack +58 ps by the layout estimate (met), latest path from the snoop engine of ring 0 into an MSHR entry's view register, 70 cells deep; 399,233 cells, 64,252 registers. Timed before repair with ideal clocks, worst slack -572 ps and total -4,643 ns (`doc/physical.rst`, Synthesis) | `make synth` |
 | layout of the full-size agent (394,893 cells with the units kept, 84 macros): routed, no router DRC, no negative setup slack at WC or hold slack at BC, 333 MHz | pass | missed after two attempts: the better one (wider macro channels, ports on a clock that follows the tree) routed with 638 router DRC violations (124 shorts), 606 of them on M4 beside the outbound queues' register-file macros at the die's lower edge; hold met and setup -542 ps at WC after global route and its repair; its final report was ended before extraction, so there is no sign-off timing (`doc/physical.rst`) | `make pnr` |
-| layout of the ring stop at full size (7,214 cells), same criteria | pass | routed, 0 DRC, setup +1.9 ps at WC and +465.1 ps at BC, hold +5.4 ps at WC and +2.5 ps at BC (met), 2,435 um2 on a 71 x 71 um die, of which 14,890 hold buffers take about 1,000 um2 | `make pnr-unit UNIT=ring` |
+| layout of the ring stop at full size (7,181 cells), same criteria | pass | routed, 0 DRC, setup +59.7 ps at WC and +323.5 ps at BC, hold +34.2 ps at WC and +4.5 ps at BC (met), 1,799 um2 on a 71 x 71 um die | `make pnr-unit UNIT=ring` |
 | equivalence of the routed full-size netlist to its RTL, unit by unit | exit 0 for every unit and the glue | not run, no routed netlist; on the synthesized netlist with the units kept the glue, the register block, data array, tag array, core port, eviction unit, MSHR file and both ring stops are equivalent (exit 0), snoop engine 0 gave no answer (exit 2) in its hour on 2 threads, and the run of snoop engine 1 was ended unfinished | `make equiv` |
 | equivalence of the routed ring stop to its RTL | exit 0 | exit 0 (equivalent), 13 s | `make equiv UNIT=ring` |
-| equivalence of the synthesized ring stop to its RTL | exit 0 | exit 0 (equivalent), 3 min 46 s | `make equiv UNIT=ring EQUIV_NETLIST=build/pnr_ring/synth/tst_ring_stop.v` |
 | full-size netlist of this version, one top-level test from X (`read_miss`) | TEST PASSED, every control output known after reset | passed on the netlist of `make synth` (379,951 cells) and on that of `make pnr` with the units kept, control outputs known on all 890 cycles after reset; the routed netlist not run yet | `make gates` |
 
 The layout table printed by `make pnr-unit UNIT=ring` for the ring stop
 (`make pnr` has produced none for the full size, whose final report was not
 reached):
 
-| layout | routed | DRC | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | cell area (um2) | die (um) | runtime (min) | met |
-| ------ | ------ | --- | ------------- | ------------ | ------------- | ------------ | --------------- | -------- | ------------- | --- |
-| ring   | yes    | 0   | 1.9           | 5.4          | 465.1         | 2.5          | 2,435           | 71 x 71  | 3             | yes |
+| layout | routed | DRC | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | cell area (um2) | die (um) | runtime (min) | peak memory (GB) | met |
+| ------ | ------ | --- | ------------- | ------------ | ------------- | ------------ | --------------- | -------- | ------------- | ---------------- | --- |
+| ring   | yes    | 0   | 59.7          | 34.2         | 323.5         | 4.5          | 1,799           | 71 x 71  | 1             | 0.6              | yes |
 
 ## Release status
 
