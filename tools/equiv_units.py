@@ -10,7 +10,8 @@ import sys
 import time
 from pathlib import Path
 
-INSTANCE_RE = re.compile(r"^\s*(\S+)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(\s*$")
+# The routed netlist puts the first connection on the instance line
+INSTANCE_RE = re.compile(r"^\s*(\S+)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(")
 
 
 def top_module(netlist, top):
