@@ -496,8 +496,54 @@ extracted layout, as ``syn/pnr_report.py`` checks them.
 Full size
 ~~~~~~~~~
 
-The full size has not been laid out cleanly. Both attempts below ran
-on the netlist with the units kept (394,893 cells) on the shared machine,
+The full size has not been laid out cleanly in three attempts.
+
+Attempt 3 ran ``make pnr PNR_CORES=6`` on this version's RTL, with the port
+budgets, the timing modes per corner, the macro fence and the floorplan's
+setup repair described above, on the kept-unit netlist of 412,461 cells. It
+took 30 minutes of wall time at a load of about 10 on 8 cores, with a peak of
+13.0 GB in detailed routing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - attempt 3
+   * - die, utilization
+     - 641 x 641 um, 45% after routing
+   * - clock tree at ``WC``
+     - latency 587 to 612 ps, skew 26 ps
+   * - setup at ``WC`` after the tree's repair
+     - -835 ps, total -7,914 ns
+   * - hold after the tree's repair
+     - met, with about 83,600 hold buffers
+   * - global routing overflow
+     - 1,533 tracks on 1,500 gcell edges after its repair passes
+   * - setup at ``WC`` after global route and repair
+     - -627 ps, total -5,675 ns; the worst path runs from ``ring_req_i``
+       through the ring stop of ring 1 into a data macro of bank 2, and
+       ``core_req_i`` to ``core_req_ready_o`` misses by 432 ps
+   * - hold after global route and repair
+     - met (+1.6 ps), 14,211 more buffers
+   * - detailed routing
+     - 1,817 violations when the router stopped after 5 rounds because the
+       count no longer fell: 862 metal spacing, 408 and 271 end of line, 180
+       corner spacing, 72 cut spacing, 23 shorts and 1 cut short
+   * - final report
+     - extraction refused the layout (38 nets touch metal of another net),
+       so there are no extracted parasitics and no sign-off timing
+
+Of the 1,817 violations, 1,630 are on M4, the macros' pin layer. 1,404 name
+nets of the tag array and 524 nets of the snoop engines, and 1,693 lie in
+the left 300 um of the die, where the macro placer stood the tag copies'
+52 register-file macros. The fence kept the outbound queues' macros off the
+lower edge, where attempt 2's violations were, and the congestion moved to
+the pin edges of the tag copies. The routed netlist (``6_final.v``) was
+written before the report and passes ``make gates`` (section Gate-level
+simulation).
+
+The two earlier attempts below ran on the netlist with the units kept
+(394,893 cells) of an older version, on the shared machine,
 where six other jobs ran simulations, syntheses and layouts beside them.
 Attempt 1 used ``make pnr``'s settings and the SDC of this version. It ran
 with ``NUM_CORES=5`` at a load average of 15 to 128 on 8 cores (median 74)
