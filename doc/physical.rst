@@ -791,9 +791,9 @@ corner, attempt 9 started that repair with 2,606 ends short by up to 35.1 ps
 and by 55,655 ps in all, and the same small buffers (``BUFx2``) met hold at
 both corners.
 
-Attempt 9 was measured by ``make pnr-unit UNIT=ring PNR_CORES=3`` on this
-version, in 1 minute 13 seconds of wall time, synthesis included, at a load
-of 10 to 20 on 8 cores. Synthesis gave 7,194 cells with an estimate slack of
+Attempt 9 was measured by ``make pnr-unit UNIT=ring PNR_CORES=3`` on the
+RTL before this version's repairs, in 1 minute 13 seconds of wall time,
+synthesis included, at a load of 10 to 20 on 8 cores. Synthesis gave 7,194 cells with an estimate slack of
 25 ps. The table is the script's own:
 
 .. code-block:: text
@@ -828,6 +828,18 @@ extracted wires:
      - +168.0
      - +54.7
 
+On this version, whose ring stop also reserves its request home slot for an
+overdue return and counts only the returns it makes, ``make pnr-unit
+UNIT=ring PNR_CORES=2`` gave 7,181 cells with an estimate slack of 15 ps
+and met every criterion, and the routed ring stop is equivalent to its RTL
+(``make equiv UNIT=ring``, exit 0):
+
+.. code-block:: text
+
+   | layout | routed | DRC | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | cell area (um2) | die (um) | runtime (min) | peak memory (GB) | met |
+   | ------ | ------ | --- | ------------- | ------------ | ------------- | ------------ | --------------- | -------- | ------------- | ---------------- | --- |
+   | ring   | yes    | 0   | 59.7          | 34.2         | 323.5         | 4.5          | 1,799           | 71 x 71  | 1             | 0.6              | yes |
+
 Equivalence
 -----------
 
@@ -855,71 +867,37 @@ synthesis stages as hints, and treats an x of the reference as free to take
 either value, because synthesis was free to choose it. Only exit 0 of every
 job is a pass. While the layout ran, each job had 2 threads and an hour.
 
-There is no routed full-size netlist yet. The jobs were run on the
-synthesized netlist with the units kept, which is the layout's input, by
-``make equiv EQUIV_NETLIST=build/pnr/synth/tst_l2c.v`` with ``EQUIV_PARTS``
-naming a few parts at a time:
+The routed netlist of attempt 3 (section Results) was checked by
+``make equiv`` with ``EQUIV_PARTS`` naming the parts, the snoop engines with
+``EQUIV_BUDGET=1800``. No part is proved. Every unit job was rejected in
+seconds (exit 3) because the unit's module in the routed netlist no longer
+drives some of its own outputs: the layout's repair placed buffers for those
+nets in the top, and the module's port is left without a source (for
+example ``apb_prdata_o[25]`` of the register block, now driven by a hold
+buffer in the top). The glue job was rejected as well, because the script
+mangled the escaped name of one ring stop variant. The routed top still
+passes ``make gates``, so the connections are whole, but the unit-by-unit
+proof needs the layout to leave the kept modules' port drivers inside them.
 
 .. list-table::
    :header-rows: 1
 
    * - part
-     - module in the netlist
-     - result
-     - wall time
+     - result on the routed netlist of attempt 3
+   * - register block, data array, tag array, core port, eviction unit,
+       MSHR file, both ring stops, both snoop engines
+     - rejected, exit 3: an output of the unit's module has no source
    * - glue of the top
-     - ``tst_l2c``, 10 units as boxes
-     - equivalent, exit 0
-     - 7 s
-   * - register block
-     - ``tst_l2c_regs``
-     - equivalent, exit 0
-     - 54 s
-   * - data array (32 macros)
-     - ``tst_data_array``
-     - equivalent, exit 0
-     - 6 min 17 s
-   * - tag array (52 macros)
-     - ``tst_tag_array``
-     - equivalent, exit 0
-     - 6 min 47 s
-   * - core port
-     - ``tst_core_port``
-     - equivalent, exit 0
-     - 39 s
-   * - eviction unit
-     - ``tst_evict``
-     - equivalent, exit 0
-     - 23 s
-   * - MSHR file
-     - ``tst_mshr_file``
-     - equivalent, exit 0
-     - 41 min 36 s
-   * - ring stop 0 and 1
-     - ``tst_ring_stop__cd82e2f3$1``, ``tst_ring_stop__cd82e2f3``
-     - equivalent, exit 0
-     - 14 s, 15 s
-   * - snoop engine 0
-     - ``tst_snoop_engine__cb9e31cc``
-     - no answer, exit 2: the hour's budget ran out with one output still
-       open, and the checker had left the synthesis stages out for lack of
-       time. One of its processes was ended by the out-of-memory killer a
-       minute before the end, when the two layouts filled the machine.
-     - 60 min
-   * - snoop engine 1
-     - ``tst_snoop_engine__7749bbca``
-     - running when this was written; the out-of-memory killer ended one of
-       its processes after 17 minutes, and the checker went on with a new one
-     -
+     - rejected, exit 3: a ring stop variant's escaped module name was not
+       found
 
-So the synthesized full size is not yet proved: the snoop engines, each
-about a fifth of the design, need more than an hour on 2 threads. Stages
-written by a synthesis of the snoop engine alone, or a longer budget with
-more threads once the machine is free, are the next things to try.
-
-The routed netlist will differ from these by the layout's buffers, resized
-and rebuilt cones of logic (27,150 cones in attempt 1's first setup repair)
-and the clock tree, all inside the same modules.
+The synthesized netlist with the units kept of the version before this
+one's repairs was proved part by part (``make equiv
+EQUIV_NETLIST=build/pnr/synth/tst_l2c.v``): the glue, the register block,
+the data and tag arrays, the core port, the eviction unit, the MSHR file and
+both ring stops were equivalent (exit 0), snoop engine 0 gave no answer in
+its hour on 2 threads (exit 2), and the run of snoop engine 1 was ended
+unfinished. That check was not repeated on this version.
 
 The earlier checks of smaller netlists still stand:
 
@@ -939,11 +917,10 @@ The earlier checks of smaller netlists still stand:
      - ``make equiv UNIT=ring EQUIV_NETLIST=build/pnr_ring/synth/tst_ring_stop.v``
      - equivalent, exit 0 (the checker's own certificate was accepted)
      - 3 min 46 s
-   * - routed ring stop, port clock on the tree, 14,890 hold buffers
-       (attempt 4 above)
+   * - routed ring stop of this version (``make pnr-unit UNIT=ring``)
      - ``make equiv UNIT=ring``
      - equivalent, exit 0
-     - 13 s
+     - 5 s
 
 Gate-level simulation
 ---------------------
@@ -967,8 +944,7 @@ the valids, readies, ``irq_o`` and the APB outputs are known, and reports an
 error otherwise. The eviction cover monitors of the testbench look inside the
 RTL and are left out of gate-level runs (``TST_GATE_LEVEL``).
 
-Measured by ``make gates`` on this version's netlists, seed 1, while the
-machine was shared with the layouts and other jobs:
+Measured by ``make gates`` on this version's netlists, seed 1:
 
 .. list-table::
    :header-rows: 1
@@ -979,24 +955,19 @@ machine was shared with the layouts and other jobs:
      - cycles checked after reset
      - control outputs unknown
      - wall time
-   * - ``make synth``, flat (379,951 cells)
+   * - ``make synth``, flat (399,233 cells)
      - ``read_miss``
      - TEST PASSED
      - 890
      - none
-     - 4 min 9 s
-   * - ``make pnr``'s synthesis, units kept (394,893 cells)
+     - 3 s
+   * - routed full size of attempt 3, ``GATE_NETLIST`` naming its
+       ``6_final.v``
      - ``read_miss``
      - TEST PASSED
      - 890
      - none
-     - 33 s
-   * - routed full size
-     - ``read_miss``
-     - not run, no routed netlist yet
-     -
-     -
-     -
+     - 43 s
 
 The earlier version's netlist (376,597 cells) also passed ``hit_latency``
 with 8 cycles on all three hits and 1,068 cycles checked; that test was not
