@@ -142,15 +142,15 @@ alone in the second simulator. Targets are the requirements'.
 | formal proofs of the ring stop's flow, the slot bound, the outbound queue, the MSHR entry's single writer and the evict unit's entries | every proof complete and passing | 5 of 5 complete and passing, every cover reached | `make formal` |
 | `.ci/run` on a clean clone, all six targets | about 30 minutes on 8 cores, well inside 2 hours on 2 | 30.9 minutes and 55 CPU minutes pinned to 2 cores (526 passed, 0 failed), 13.0 minutes and 84 CPU minutes on all 8 (526 passed, 0 failed) (`doc/test_plan.rst`, Cost of CI) | `.ci/run` |
 | full-size synthesis at the slow corner, 333 MHz, with the port budgets of `doc/physical.rst` | slack >= 0 | slack +58 ps by the layout estimate (met), latest path from the snoop engine of ring 0 into an MSHR entry's view register, 70 cells deep; 399,233 cells, 64,252 registers. Timed before repair with ideal clocks, worst slack -572 ps and total -4,643 ns (`doc/physical.rst`, Synthesis) | `make synth` |
-| layout of the full-size agent (394,893 cells with the units kept, 84 macros): routed, no router DRC, no negative setup slack at WC or hold slack at BC, 333 MHz | pass | missed after two attempts: the better one (wider macro channels, ports on a clock that follows the tree) routed with 638 router DRC violations (124 shorts), 606 of them on M4 beside the outbound queues' register-file macros at the die's lower edge; hold met and setup -542 ps at WC after global route and its repair; its final report was ended before extraction, so there is no sign-off timing (`doc/physical.rst`) | `make pnr` |
+| layout of the full-size agent (412,461 cells with the units kept, 84 macros): routed, no router DRC, no negative setup or hold slack at WC and BC, 333 MHz | pass | missed after three attempts. Attempt 3, on this version: detailed routing stopped with 1,817 violations (23 shorts), 1,630 of them on M4 at the tag copies' register-file macros; setup -627 ps at WC after global route and its repair (ring request input through the ring stop into a data macro), hold met; extraction refused the layout, so there is no sign-off timing (`doc/physical.rst`, Results) | `make pnr` |
 | layout of the ring stop at full size (7,181 cells), same criteria | pass | routed, 0 DRC, setup +59.7 ps at WC and +323.5 ps at BC, hold +34.2 ps at WC and +4.5 ps at BC (met), 1,799 um2 on a 71 x 71 um die | `make pnr-unit UNIT=ring` |
-| equivalence of the routed full-size netlist to its RTL, unit by unit | exit 0 for every unit and the glue | not run, no routed netlist; on the synthesized netlist with the units kept the glue, the register block, data array, tag array, core port, eviction unit, MSHR file and both ring stops are equivalent (exit 0), snoop engine 0 gave no answer (exit 2) in its hour on 2 threads, and the run of snoop engine 1 was ended unfinished | `make equiv` |
-| equivalence of the routed ring stop to its RTL | exit 0 | exit 0 (equivalent), 13 s | `make equiv UNIT=ring` |
-| full-size netlist of this version, one top-level test from X (`read_miss`) | TEST PASSED, every control output known after reset | passed on the netlist of `make synth` (379,951 cells) and on that of `make pnr` with the units kept, control outputs known on all 890 cycles after reset; the routed netlist not run yet | `make gates` |
+| equivalence of the routed full-size netlist to its RTL, unit by unit | exit 0 for every unit and the glue | not established: on attempt 3's routed netlist every unit job was rejected (exit 3) because the layout moved drivers of unit outputs into the top, and the glue job because the script mangled an escaped module name (`doc/physical.rst`, Equivalence) | `make equiv` |
+| equivalence of the routed ring stop to its RTL | exit 0 | exit 0 (equivalent), 5 s | `make equiv UNIT=ring` |
+| full-size netlist of this version, one top-level test from X (`read_miss`) | TEST PASSED, every control output known after reset | passed on the netlist of `make synth` (399,233 cells) and on the routed netlist of attempt 3, control outputs known on all 890 cycles after reset | `make gates` |
 
 The layout table printed by `make pnr-unit UNIT=ring` for the ring stop
-(`make pnr` has produced none for the full size, whose final report was not
-reached):
+(`make pnr` has produced none for the full size, whose extraction refused
+the routed layout):
 
 | layout | routed | DRC | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | cell area (um2) | die (um) | runtime (min) | peak memory (GB) | met |
 | ------ | ------ | --- | ------------- | ------------ | ------------- | ------------ | --------------- | -------- | ------------- | ---------------- | --- |
@@ -161,9 +161,9 @@ reached):
 This version is not release 1.0. A release needs every feature built and
 tested, no known data corruption or hang, `make synth` and `make pnr` meeting
 the clock, coverage and proofs passing, and `make regress` passing. What holds
-it back is in the list below: the full-size layout, which misses, its
-equivalence, which has not been run on a routed netlist, and `make regress`,
-which has not been run on this version.
+it back is in the list below: the full-size layout, which misses, the
+equivalence of a routed full-size netlist, which is not established, and
+`make regress`, which has not been run on this version.
 
 ## Known issues
 
@@ -171,33 +171,31 @@ Each line is a failing test, a missed target, a weakness or a part not yet
 built. Failing tests are also in `dv/known_issues.list`, so `make test` runs
 and reports them without failing.
 
-- The full-size layout (`make pnr`) misses after two attempts. The better
-  one routed with 638 router DRC violations (124 shorts), nearly all on M4
-  in the lowest 180 um of the die, among the outbound queues' register-file
-  macros that the macro placer put against the die's lower edge. Its setup
-  at WC was -542 ps after global route and its repair, on paths from the tag
-  array through the snoop engine into the data macros' enables, with units up
-  to 400 um apart, and hold was met only with some 148,000 hold buffers,
-  because the SDC's 60 ps uncertainty applies to hold as well. Its final
-  report was ended before extraction, so there is no sign-off timing and no
-  routed netlist for `make equiv` and `make gates`. The first attempt was
-  stopped in global routing. See `doc/physical.rst`.
-- Full-size synthesis meets 333 MHz by its layout estimate with 27 ps to
+- The full-size layout (`make pnr`) misses after three attempts. Attempt 3,
+  on this version with the macros fenced off the die edge, routed with 1,817
+  router DRC violations (23 shorts). 1,630 are on M4, nearly all beside the
+  pin edges of the tag copies' 52 register-file macros in the left 300 um of
+  the die, where attempt 2's violations at the outbound queues' macros have
+  moved. Setup at WC was -627 ps after global route and its repair, on paths
+  from the ring request inputs through the ring stop into the data macros
+  and from `core_req_i` to `core_req_ready_o` (-432 ps). Hold was met with
+  about 98,000 hold buffers. Extraction refused the layout, so there is no
+  sign-off timing (`doc/physical.rst`, Results).
+- Full-size synthesis meets 333 MHz by its layout estimate with 58 ps to
   spare (`make synth`). Its latest paths run 70 cells deep from the snoop
   engine's stage-1 address into the MSHR entries' view registers, so any
   added logic there can miss the clock.
-- The unit-by-unit proof of the synthesized full size (`make equiv` with
-  `EQUIV_NETLIST`) gives no answer for snoop engine 0 within its hour on 2
-  threads (exit 2), and the run for snoop engine 1 was ended unfinished. The
-  glue and the other units are equivalent. The routed netlist has not been
-  checked.
-- The routed ring stop meets hold only through 14,890 hold buffers, which
-  take about 1,000 of its 2,435 um2, and its setup slack at WC falls to
-  1.9 ps. With the port clock on the clock tree, each ring input and output
-  needs some 90 ps of padding at the ports (the 60 ps clock uncertainty and
-  the tree's spread against the 30 ps minimum input delay), far more than
-  the flow's own hold repair may add, so `syn/hold_repair.tcl` repairs hold
-  again without that cap.
+- The routed full-size netlist is not proved equal to its RTL. The layout's
+  repair moved the drivers of some unit outputs into the top, so every
+  unit-by-unit job finds an output without a source (exit 3), and the
+  glue job fails on an escaped module name that `tools/equiv_units.py`
+  mangles. The routed netlist passes `make gates`.
+- The ring valid outputs and the ring stop's `act` term are gated by the
+  synchronized reset, a net of about 48,000 loads. A registered enable would
+  differ from it before the first edge of a reset held from time zero, which
+  the stop's own assertion and the tests check, so the gating stays. The
+  ring stop laid out alone meets timing, but the full-size layout is where
+  these paths are judged.
 - A local request still waits behind data answers of its own line that are
   decided while it waits, as the local-order rule demands, and other agents'
   reads of that line can keep such answers coming, so that part of the wait
@@ -225,6 +223,20 @@ and reports them without failing.
   the snoop engine's bench.
 - A return that finds no return-buffer room adds a revolution to the
   injection bound (a limit of the protocol).
+- Two returns made at one stop in the same cycle, one on each subring,
+  advance the returns counter by one, because each unit reports one pulse per
+  counter a cycle (`doc/interface.rst`, Registers).
+- `four_agents/return_meets_victim` sweeps a return that meets its line's
+  hand-over to a victim entry, but it did not reproduce the lost token on the
+  design before the fix. That fault is reproduced only by the snoop engine's
+  bench (`victim_return`).
+- The records of dirty L1 answers in the outbound pool are bounded by the
+  probe service's four entries and its answer order, which the
+  microarchitecture page states and no assertion across the two units
+  checks.
+- A return that waits N cycles for its lookup reserves the stop's request
+  home slot. With returns in 30% of cycles and a full request subring, the
+  snoop engine's bench held back about 10% of the request slots that way.
 - `make regress` builds `full_ring_small` and the MSHR file's bench in
   Verilator, which take about 1,800 and 1,400 CPU seconds. On a heavily loaded
   machine both builds ran past the 1,200 s build time-out of
