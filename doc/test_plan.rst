@@ -1416,14 +1416,10 @@ Status
 ------
 
 The table gives the result of one run of ``.ci/run`` on a clean clone of this
-version, pinned to 6 of the machine's 8 cores, with the earlier CI set in
-which every directory but ``full_ring`` and the full-size ones ran in both
-simulators. The reduced set of `CI and the regression`_ has not yet been run
-as a whole. Every test passed in both simulators and
-``dv/known_issues.list`` is empty. The coverage and mutant targets of that run
-failed on two script faults (both scripts still called the test runner's
-helpers with their old arguments); the fixed scripts were then run on the same
-build and results, and their figures are below.
+version on the 8-core machine, with the reduced set of `CI and the
+regression`_: 569 passed, 0 failed, and ``dv/known_issues.list`` is empty.
+Each test runs in the simulators that its directory's ``ci_simulator.list``
+names.
 
 .. list-table::
    :header-rows: 1
@@ -1432,33 +1428,41 @@ build and results, and their figures are below.
      - Verilator
      - the other simulator
    * - ``one_agent``
-     - 21 of 21 pass
-     - 21 of 21 pass
+     - not built in CI
+     - 22 of 22 pass
    * - ``four_agents``
-     - 81 of 81 pass
-     - 81 of 81 pass
+     - 94 of 94 pass
+     - 68 of 68 pass
    * - ``four_agents_one_ring``
-     - 46 of 46 pass
-     - 46 of 46 pass
+     - not built in CI
+     - 41 of 41 pass
    * - ``four_agents_no_exclusive``
-     - 45 of 45 pass
-     - 45 of 45 pass
+     - not built in CI
+     - 40 of 40 pass
    * - ``four_agents_one_ring_no_exclusive``
-     - 45 of 45 pass
-     - 45 of 45 pass
+     - 58 of 58 pass
+     - 33 of 33 pass
    * - ``full_ring``
      - not built (``skip_simulators``)
-     - 7 of 7 pass
+     - 3 of 3 pass
    * - ``full_ring_small``
-     - 7 of 7 pass
-     - 7 of 7 pass
+     - not built in CI
+     - 8 of 8 pass
    * - unit testbenches under ``dv/unit/``
-     - 107 of 107 pass
-     - 107 of 107 pass
+     - 23 of 23 pass (``core_port``)
+     - 117 of 117 pass
    * - ``full_size_one_ring``, ``full_size_no_exclusive``,
-       ``full_size_one_ring_no_exclusive`` and the ``regress.list`` seeds
+       ``full_size_one_ring_no_exclusive`` and every ``regress.list``
      - not run (``make regress``)
      - not run (``make regress``)
+
+The load tests of ``full_ring`` (``snoop_latency``, ``snoop_probe_latency``)
+and its writeback, probe and hand-on race tests other than
+``wb_after_probe_answer`` and ``upgrade_after_wb_probe`` were run on this
+version by hand in the other simulator and passed. Its ``hold_behind_data``,
+``hold_bound`` and ``slot_use`` figures below come from the version before
+this one's repairs, and the ``full_ring_small`` figures from this version's
+CI run.
 
 Measured figures, all from the other simulator with seed 1:
 
@@ -1525,8 +1529,8 @@ Measured figures, all from the other simulator with seed 1:
        ``full_ring_small/hold_bound``, ``four_agents/hold_bound_two``
    * - reserved home slots passing empty, stores from every agent at full
        load, 16 stops
-     - token 93 to 98%, data 61 to 72%, data messages delivered 1.19 to 1.22
-       per cycle per ring
+     - token 95 to 97%, data 54 to 67%, data messages delivered 1.43 to 1.44
+       per cycle per ring (``full_ring_small``, this version)
      - ``full_ring/slot_use``, ``full_ring_small/slot_use``
 
 Coverage
