@@ -289,6 +289,14 @@ its own, while another run or a synthesis used the rest of the machine:
      - 781 s (13.0 minutes)
      - 5,010 s (84 minutes)
      - 691 s wall, 4,609 CPU s
+   * - 8, this version, shared with other jobs at its start
+     - 904 s (15.1 minutes)
+     - 5,449 s (91 minutes)
+     - 813 s wall, 5,042 CPU s
+   * - 2, this version
+     - 1,789 s (29.8 minutes)
+     - 3,189 s (53 minutes)
+     - 1,594 s wall, 2,846 CPU s
 
 On two cores a Verilator build runs alone with two compiler jobs, so the
 three builds come first and took about 12 minutes, and the runs then share
@@ -300,6 +308,9 @@ The run of the second row, of the version with that table, passed every
 target (526 passed, 0 failed), with 27 mutants killed, two proved equivalent
 and one waived, and so did the run of the last row, after the second
 simulator was renamed in the test lists.
+The two runs of this version, with this round's new tests, passed every
+target (569 passed, 0 failed), with 27 mutants killed, two proved equivalent
+and one waived.
 The earlier set, with every directory but ``full_ring`` and the full-size ones
 in both simulators, took 249 CPU minutes, most of it in the Verilator builds of
 ``full_ring_small`` (1,809 CPU s) and the MSHR file's bench (1,440) and in the

@@ -140,7 +140,7 @@ alone in the second simulator. Targets are the requirements'.
 | protocol models, every property | pass | pass, 171,168 and 324,402 states; every case of `make -C model cases` refuted with its rule off | `make model` |
 | line and branch coverage of the RTL | 90% per unit and in total | 100% of line points and 99.3% of branch points in total (623 of 623, 852 of 858) over the 152 Verilator runs of CI, every unit at least 98.6% of branch points, 48 of 48 cover point bins hit | `make coverage` |
 | formal proofs of the ring stop's flow, the slot bound, the outbound queue, the MSHR entry's single writer and the evict unit's entries | every proof complete and passing | 5 of 5 complete and passing, every cover reached | `make formal` |
-| `.ci/run` on a clean clone, all six targets | about 30 minutes on 8 cores, well inside 2 hours on 2 | 30.9 minutes and 55 CPU minutes pinned to 2 cores (526 passed, 0 failed), 13.0 minutes and 84 CPU minutes on all 8 (526 passed, 0 failed) (`doc/test_plan.rst`, Cost of CI) | `.ci/run` |
+| `.ci/run` on a clean clone, all six targets | about 30 minutes on 8 cores, well inside 2 hours on 2 | 29.8 minutes and 53 CPU minutes pinned to 2 cores (569 passed, 0 failed); 15.1 minutes and 91 CPU minutes on 8 cores shared with other jobs at its start (569 passed, 0 failed) (`doc/test_plan.rst`, Cost of CI) | `.ci/run` |
 | full-size synthesis at the slow corner, 333 MHz, with the port budgets of `doc/physical.rst` | slack >= 0 | slack +58 ps by the layout estimate (met), latest path from the snoop engine of ring 0 into an MSHR entry's view register, 70 cells deep; 399,233 cells, 64,252 registers. Timed before repair with ideal clocks, worst slack -572 ps and total -4,643 ns (`doc/physical.rst`, Synthesis) | `make synth` |
 | layout of the full-size agent (412,461 cells with the units kept, 84 macros): routed, no router DRC, no negative setup or hold slack at WC and BC, 333 MHz | pass | missed after three attempts. Attempt 3, on this version: detailed routing stopped with 1,817 violations (23 shorts), 1,630 of them on M4 at the tag copies' register-file macros; setup -627 ps at WC after global route and its repair (ring request input through the ring stop into a data macro), hold met; extraction refused the layout, so there is no sign-off timing (`doc/physical.rst`, Results) | `make pnr` |
 | layout of the ring stop at full size (7,181 cells), same criteria | pass | routed, 0 DRC, setup +59.7 ps at WC and +323.5 ps at BC, hold +34.2 ps at WC and +4.5 ps at BC (met), 1,799 um2 on a 71 x 71 um die | `make pnr-unit UNIT=ring` |
