@@ -88,6 +88,7 @@ module tst_snoop_pipe #(
 
   logic          [        Mshrs-1:0] s0_out_hit;
   logic          [        Mshrs-1:0] s0_alloc_hit;
+  logic          [      Victims-1:0] s0_victim_line_hit;
   logic          [      Victims-1:0] s0_victim_hit;
   mshr_idx_t                         s0_out_idx;
   mshr_idx_t                         s0_alloc_idx;
@@ -128,8 +129,8 @@ module tst_snoop_pipe #(
       end
     end
     for (int i = 0; i < Victims; i++) begin
-      s0_victim_hit[i] = victim_view_i[i].valid && victim_view_i[i].unsent &&
-                         (victim_view_i[i].addr == s0_addr);
+      s0_victim_line_hit[i] = victim_view_i[i].valid && (victim_view_i[i].addr == s0_addr);
+      s0_victim_hit[i] = s0_victim_line_hit[i] && victim_view_i[i].unsent;
     end
   end
 
@@ -227,21 +228,13 @@ module tst_snoop_pipe #(
   // lands, so the tags hold none of a line that any entry holds, whatever they
   // show. The hit pipeline hands over no victim whose line is in stage 0 or 1,
   // so the view of stage 0 is recent enough.
-  logic s0_victim_line;
   logic s1_victim_line;
-
-  always_comb begin
-    s0_victim_line = 1'b0;
-    for (int i = 0; i < Victims; i++) begin
-      s0_victim_line |= victim_view_i[i].valid && (victim_view_i[i].addr == s0_addr);
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_victim_line <= 1'b0;
     end else begin
-      s1_victim_line <= s0_valid && s0_victim_line;
+      s1_victim_line <= s0_valid && (|s0_victim_line_hit);
     end
   end
 
