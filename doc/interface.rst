@@ -190,8 +190,8 @@ one that allocated it included. A request that needs an MSHR while none is
 free waits in the core port's four-entry request buffer, and the requests
 accepted after it wait behind it. ``core_req_ready_o`` is low while that
 buffer is full, while the buffered requests and the hit responses not yet sent
-on ``core_rsp`` reach six, and while a writeback waits for its tag lookup. It
-is also low while the offered request's line has an MSHR for which ``MERGES``
+on ``core_rsp`` reach six, while a writeback waits for its tag lookup, and in
+the cycle after a writeback's last beat. It is also low while the offered request's line has an MSHR for which ``MERGES``
 requests have been accepted. It then stays low until that MSHR is released, a
 few cycles after its last answer, and requests already accepted for other
 lines are served meanwhile.
