@@ -7,7 +7,7 @@
   // offered, so their invalidations queue at the holder. A second writer then
   // stores to the first line, whose invalidation waits behind them, and the
   // holder's L1 writes that line back 0 to 40 cycles after the second store
-  // was issued (every fourth cycle on the full ring, which is slow to
+  // was issued (every sixth cycle on the full ring, which is slow to
   // simulate), mostly before the probe of the line reaches it. The store
   // comes back by the writeback, so the P message to the second writer must
   // be dirty (protocol chapter, Line state), and the line must go home with
@@ -15,7 +15,7 @@
   localparam int unsigned WbDirtyLines = 5;
   localparam int unsigned WbDirtyHold = 40;
   localparam int unsigned WbDirtyLastDelay = 40;
-  localparam int unsigned WbDirtyStep = Stops == 16 ? 4 : 1;
+  localparam int unsigned WbDirtyStep = Stops == 16 ? 6 : 1;
 
   // First data message with P that a stop sent for a line at or after a cycle
   function automatic bit wb_dirty_prio_send(int unsigned stop, line_addr_t addr,
@@ -62,6 +62,7 @@
       int offset;
       int clean;
       bit window;
+      bit probed;
       bit built;
       event_t answer;
       probe_answer_t probe;
@@ -137,12 +138,13 @@
         continue;
       end
       rounds++;
-      window = first_beat > passed && lost_probe_after(holder, addr, start, probe) &&
-          !probe.had_copy && probe.first_cycle < answer.cycle;
+      probed = lost_probe_after(holder, addr, start, probe);
+      window = first_beat > passed && probed && !probe.had_copy && probe.first_cycle < answer.cycle;
       if (window) in_window++;
-      $display("%s: GETM at the holder in %0d, first writeback beat %0d cycles after it, probe answered in %0d with had_copy %0d, P message in %0d dirty %0d%s",
-               what, passed, offset, probe.cycle, probe.had_copy, answer.cycle, answer.dirty,
-               window ? ", writeback between the decision and the probe" : "");
+      $display("%s: GETM at the holder in %0d, first writeback beat %0d cycles after it, %s, P message in %0d dirty %0d%s",
+               what, passed, offset,
+               probed ? $sformatf("probe answered in %0d with had_copy %0d", probe.cycle, probe.had_copy) :
+               "no probe", answer.cycle, answer.dirty, window ? ", writeback between the decision and the probe" : "");
 
       clean = clean_prio_sends(addr, stores);
       if (clean != 0) begin
