@@ -159,6 +159,36 @@ module tst_tb_ring #(
         .probe_rsp_ready_i(probe_rsp_ready),
         .probe_rsp_o      (probe_rsp)
       );
+
+      tst_tb_coherence #(
+        .CFG        (CFG),
+        .core_req_t (core_req_t),
+        .core_wb_t  (core_wb_t),
+        .core_rsp_t (core_rsp_t),
+        .probe_t    (probe_t),
+        .probe_rsp_t(probe_rsp_t),
+        .ring_data_t(ring_data_t)
+      ) u_coherence (
+        .clk_i            (clk_i),
+        .rst_ni           (stop_rst_n[stop]),
+        .stop_id_i        (stop_id_t'(stop)),
+        .core_req_valid_i (core_req_valid),
+        .core_req_ready_i (core_req_ready),
+        .core_req_i       (core_req),
+        .core_wb_valid_i  (core_wb_valid),
+        .core_wb_ready_i  (core_wb_ready),
+        .core_wb_i        (core_wb),
+        .core_rsp_valid_i (core_rsp_valid),
+        .core_rsp_ready_i (core_rsp_ready),
+        .core_rsp_i       (core_rsp),
+        .probe_valid_i    (probe_valid),
+        .probe_ready_i    (probe_ready),
+        .probe_i          (probe),
+        .probe_rsp_valid_i(probe_rsp_valid),
+        .probe_rsp_ready_i(probe_rsp_ready),
+        .probe_rsp_i      (probe_rsp),
+        .data_link_i      (data_out)
+      );
     end else begin : g_other
       assign apb_prdata_o[stop] = '0;
       assign apb_pready_o[stop] = 1'b1;

@@ -6,6 +6,7 @@ dv/tb/tst_tb_pass_stop.sv
 dv/tb/tst_tb_mem_stop.sv
 dv/tb/tst_tb_ring_monitor.sv
 dv/tb/tst_tb_l1.sv
+dv/tb/tst_tb_coherence.sv
 dv/tb/tst_tb_ring.sv
 dv/tb/tst_tb_test.sv
 dv/tb/tb.sv
