@@ -3155,5 +3155,6 @@ module tst_tb_test #(
   `include "tst_tb_tests_returns.svh"
   `include "tst_tb_tests_lost_stores.svh"
   `include "tst_tb_tests_wb_dirty.svh"
+  `include "tst_tb_tests_random_wb.svh"
 
 endmodule
