@@ -234,6 +234,10 @@ module tst_tb_l1 #(
                     ));
         end
         if (entry.has_data) begin
+          if (entry.kind == CORE_UPGRADE && state_of(addr) != L1_INVALID) begin
+            env::fail($sformatf("L1 %0d: upgrade of line %h answered with data while the L1 holds a %s copy",
+                                stop, addr, state_of(addr) == L1_UNIQUE ? "unique" : "shared"));
+          end
           install(addr, L1_UNIQUE, entry.data);
         end else if (entry.kind != CORE_UPGRADE) begin
           env::fail($sformatf("L1 %0d: dataless answer to a read-unique, line %h", stop, addr));
