@@ -3154,5 +3154,6 @@ module tst_tb_test #(
   `include "tst_tb_tests_hold.svh"
   `include "tst_tb_tests_returns.svh"
   `include "tst_tb_tests_lost_stores.svh"
+  `include "tst_tb_tests_wb_clear.svh"
 
 endmodule
