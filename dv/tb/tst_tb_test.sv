@@ -3156,5 +3156,6 @@ module tst_tb_test #(
   `include "tst_tb_tests_lost_stores.svh"
   `include "tst_tb_tests_wb_dirty.svh"
   `include "tst_tb_tests_random_wb.svh"
+  `include "tst_tb_tests_wb_clear.svh"
 
 endmodule
