@@ -587,6 +587,28 @@ through its open entry if it was decided before the first answer, and takes
 the record in stage 1 if it was decided after it but before the tag write, so
 it leaves dirty either way.
 
+A kept L1 writeback hands a store back too. Its last step waits while the
+line is in the snoop stages or the probe service, but not while a probe that
+a snoop decided still waits in the issue window's probe queue, so a message
+with P can be decided clean before the writeback and leave after it. The core
+port therefore names the line (``wb_stored``) in the cycle the writeback's tag
+write is taken, or a request in stage 3 takes its last step over, and the
+snoop engine of the line's ring registers it. Stage-0 reads from that cycle
+on find the dirty bit in the tags, or find the MSHR that took the step over,
+so writebacks need no record for stage 1. The decision in stage 1 in that
+cycle and every message with P of the line decided before it are marked
+through their open-entry flags in the next cycle, and a message of the line
+that leaves in that cycle takes the registered line into its dirty bit. In
+the cycle of the tag write itself no message with P of the line can leave
+clean, because every such message waits for an invalidation, and the L1
+answers an invalidation dirty once the writeback's beats are in.
+
+For example, a GETM draws P and all 16 tokens of a line the L1 holds stored
+and unique, while the probe service is full and its invalidation waits in the
+probe queue. The L1 then writes the line back and the writeback's tag write
+lands. The invalidation later finds no copy and is answered clean, but the
+message was marked when the tag write landed and leaves dirty.
+
 Local order, as the protocol chapter finally states it, adds three holds to
 the busy-line rule: the outbound queue injects nothing for a line that has a
 request in stage 0 or 1, a return lookup takes a pipeline slot and is a busy

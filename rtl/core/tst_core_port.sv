@@ -88,6 +88,7 @@ module tst_core_port #(
   input  tst_pkg::probe_req_t    [tst_pkg::Probers-1:0] probe_req_i,
   output logic                   [tst_pkg::Probers-1:0] probe_req_ready_o,
   output tst_pkg::probe_done_t   [tst_pkg::Probers-1:0] probe_done_o,
+  output tst_pkg::busy_line_t    [                 1:0] wb_stored_o,
   output tst_pkg::error_event_t                         error_o,
   output tst_pkg::event_pulses_t                        events_o
 );
@@ -399,6 +400,20 @@ module tst_core_port #(
       wb_upd_locked_q <= 1'b0;
     end else begin
       wb_upd_locked_q <= take_wb_upd && wb_upd_valid && !wb_upd_ready;
+    end
+  end
+
+  // Lines a kept writeback made dirty this cycle: its own tag write, or a
+  // request in stage 3 that took its last step over. The snoop engines mark
+  // the messages with P of the line they still hold.
+  always_comb begin
+    wb_stored_o[0].valid = wb_upd_valid && wb_upd_ready && wb_upd.mask.dirty;
+    wb_stored_o[0].addr  = wb_upd.addr;
+    wb_stored_o[1].valid = 1'b0;
+    wb_stored_o[1].addr  = settle.addr;
+    for (int i = 0; i < WbEntries; i++) begin
+      wb_stored_o[1].valid |= settle.valid && wb_settle[i].valid && wb_dirty[i] &&
+          (wb_settle[i].addr == settle.addr);
     end
   end
 

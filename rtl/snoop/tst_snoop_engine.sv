@@ -60,6 +60,7 @@ module tst_snoop_engine #(
   output tst_pkg::probe_req_t                                  probe_o,
   input  logic                                                 probe_ready_i,
   input  tst_pkg::probe_done_t                                 probe_done_i,
+  input  tst_pkg::busy_line_t       [                     1:0] wb_stored_i,
   // register block
   output tst_pkg::error_event_t                                error_o,
   output tst_pkg::event_pulses_t                               events_o
@@ -249,6 +250,16 @@ module tst_snoop_engine #(
     .probing_o        (probing_o)
   );
 
+  // Lines an L1 writeback made dirty, those of this ring only
+  busy_line_t [1:0] wb_stored;
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      wb_stored[k].valid = wb_stored_i[k].valid && (line_ring(CFG, wb_stored_i[k].addr) == 1'(RING));
+      wb_stored[k].addr  = wb_stored_i[k].addr;
+    end
+  end
+
   // Issue window
   logic             free_wr_valid;
   snoop_tag_write_t free_wr;
@@ -277,6 +288,7 @@ module tst_snoop_engine #(
     .probe_ready_i      (probe_ready_i),
     .probe_done_i       (probe_done_i),
     .dirty_lines_o      (dirty_lines),
+    .wb_stored_i        (wb_stored),
     .data_rd_o          (data_rd_o),
     .data_rd_i          (data_rd_i),
     .tok_inject_valid_o (tok_inject_valid_o),

@@ -39,6 +39,7 @@ module tst_snoop_pool #(
   input  tst_pkg::probe_done_t                                      probe_done_i,
   /* verilator lint_on UNUSEDSIGNAL */
   output tst_pkg::busy_line_t       [tst_snoop_pkg::DirtyLines-1:0] dirty_lines_o,
+  input  tst_pkg::busy_line_t       [                          1:0] wb_stored_i,
   // data array
   output tst_pkg::data_snoop_read_t                                 data_rd_o,
   input  tst_pkg::line_data_t                                       data_rd_i,
@@ -129,13 +130,14 @@ module tst_snoop_pool #(
 
   victim_event_t                                 release_q;
 
-  // Dirty L1 answers: the lines they made dirty, and the queued messages with
-  // P that were decided before the answer
+  // Dirty L1 answers and writebacks: the lines they made dirty, and the
+  // queued messages with P that were decided before them
   localparam int unsigned DirtyLines = tst_snoop_pkg::DirtyLines;
   localparam int unsigned OpenSlots = 2 ** tst_snoop_pkg::OpenIdxBits;
 
   busy_line_t       [ DirtyLines-1:0]            dirty_q;
   busy_line_t                                    mark_q;
+  busy_line_t       [            1:0]            stored_q;
   logic             [  OpenSlots-1:0]            open_dirty_q;
 
   // Occupancy
@@ -223,6 +225,11 @@ module tst_snoop_pool #(
            (busy_i[1].valid && (busy_i[1].addr == addr));
   endfunction
 
+  function automatic logic line_stored(line_addr_t addr);
+    return (stored_q[0].valid && (stored_q[0].addr == addr)) ||
+           (stored_q[1].valid && (stored_q[1].addr == addr));
+  endfunction
+
   // Open entries padded to the index range, so a stray index reads an empty entry
   open_entry_t [2**tst_snoop_pkg::OpenIdxBits-1:0] open_padded;
 
@@ -290,7 +297,8 @@ module tst_snoop_pool #(
     data_inject_o.tokens        = head_desc.desc.tokens;
     data_inject_o.prio          = head_desc.desc.prio;
     data_inject_o.dirty         = head_desc.desc.dirty ||
-        (head_desc.open_valid && head_desc.desc.prio && open_dirty_q[head_desc.open_idx]);
+        (head_desc.open_valid && head_desc.desc.prio && open_dirty_q[head_desc.open_idx]) ||
+        (head_desc.desc.prio && line_stored(head_desc.desc.addr));
     data_inject_o.store_pending = head_desc.desc.store_pending;
     data_inject_o.fdest         = head_desc.desc.fdest;
     data_inject_o.dest          = head_desc.desc.dest;
@@ -463,6 +471,15 @@ module tst_snoop_pool #(
   // still miss the answer. A message with P decided before the answer takes
   // it from its open entry, which is marked a cycle later so that an entry
   // pushed in the answer's cycle is marked too.
+  //
+  // L1 writebacks. The core port names the line in the cycle a kept
+  // writeback's tag write is taken or a request in stage 3 takes its last
+  // step over, and we register it here. Stage-0 reads from that cycle on find
+  // the dirty bit in the tags, or the MSHR that took the step over, so only
+  // the decision in stage 1 and the messages queued before it can carry a
+  // stale bit. They are marked through their open entries from the registered
+  // line, and a message of the line that leaves in the cycle of the mark
+  // takes the registered line directly.
   localparam int unsigned DirtyIdxBits = (DirtyLines > 1) ? $clog2(DirtyLines) : 1;
 
   logic                          dirty_answer;
@@ -508,6 +525,18 @@ module tst_snoop_pool #(
     end
   end
 
+  // Open entries of messages with P that a dirty answer or writeback reaches
+  logic [OpenEntries-1:0] open_marked;
+
+  always_comb begin
+    for (int i = 0; i < OpenEntries; i++) begin
+      open_marked[i] = open_entries_i[i].valid &&
+          (open_entries_i[i].kind == tst_snoop_pkg::OPEN_PRIO) &&
+          ((mark_q.valid && (open_entries_i[i].addr == mark_q.addr)) ||
+           line_stored(open_entries_i[i].addr));
+    end
+  end
+
   logic buf_push;
   logic buf_pop;
   assign buf_pop  = data_go && (buf_cnt_q != '0);
@@ -539,6 +568,7 @@ module tst_snoop_pool #(
       sent_early_q <= 1'b0;
       dirty_q      <= '0;
       mark_q       <= '0;
+      stored_q     <= '0;
       open_dirty_q <= '0;
     end else begin
       sent_early_q <= data_go && head_early;
@@ -585,10 +615,9 @@ module tst_snoop_pool #(
       dirty_q      <= dirty_d;
       mark_q.valid <= dirty_answer;
       mark_q.addr  <= dirty_addr;
+      stored_q     <= wb_stored_i;
       for (int i = 0; i < OpenEntries; i++) begin
-        if (mark_q.valid && open_entries_i[i].valid &&
-            (open_entries_i[i].kind == tst_snoop_pkg::OPEN_PRIO) &&
-            (open_entries_i[i].addr == mark_q.addr)) begin
+        if (open_marked[i]) begin
           open_dirty_q[i] <= 1'b1;
         end
         if (open_free_o[i]) begin
@@ -755,9 +784,22 @@ module tst_snoop_pool #(
                             (!data_inject_o.dirty || data_inject_o.prio))
   else $error("tst_snoop_pool: malformed data message for line %h", data_inject_o.addr);
 
-  // Lines a dirty L1 answer made dirty here and whose P has not left since
+  // Lines made dirty here whose P has not left since: by a dirty L1 answer,
+  // or by a writeback while a message with P of the line was queued
   line_addr_t made_dirty_q[$];
   logic       head_made_dirty;
+  logic [1:0] stored_behind;
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      stored_behind[k] = 1'b0;
+      for (int i = 0; i < OpenEntries; i++) begin
+        stored_behind[k] |= stored_q[k].valid && open_entries_i[i].valid &&
+            (open_entries_i[i].kind == tst_snoop_pkg::OPEN_PRIO) &&
+            (open_entries_i[i].addr == stored_q[k].addr);
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -771,6 +813,11 @@ module tst_snoop_pool #(
       if (dirty_answer) begin
         made_dirty_q.push_back(dirty_addr);
       end
+      for (int k = 0; k < 2; k++) begin
+        if (stored_behind[k] && !(prio_left && (head_desc.desc.addr == stored_q[k].addr))) begin
+          made_dirty_q.push_back(stored_q[k].addr);
+        end
+      end
     end
   end
 
@@ -779,12 +826,29 @@ module tst_snoop_pool #(
     foreach (made_dirty_q[i]) begin
       if (made_dirty_q[i] == head_desc.desc.addr) head_made_dirty = 1'b1;
     end
+    for (int k = 0; k < 2; k++) begin
+      if (stored_behind[k] && (stored_q[k].addr == head_desc.desc.addr)) head_made_dirty = 1'b1;
+    end
   end
 
   a_prio_leaves_dirty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     data_go && data_inject_o.prio && head_made_dirty |-> data_inject_o.dirty)
-  else $error("tst_snoop_pool: line %h leaves clean after a dirty L1 answer", data_inject_o.addr);
+  else
+    $error(
+        "tst_snoop_pool: line %h leaves clean after a dirty L1 answer or writeback",
+        data_inject_o.addr
+    );
+
+  // A message with P of a line the L1 holds waits for its invalidation, which
+  // the L1 answers dirty once a writeback's beats are in, so no message of
+  // the line leaves clean in the cycle the writeback's tag write is taken
+  a_no_prio_left_at_writeback :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    prio_left && ((wb_stored_i[0].valid && (wb_stored_i[0].addr == head_desc.desc.addr)) ||
+                  (wb_stored_i[1].valid && (wb_stored_i[1].addr == head_desc.desc.addr))) |->
+      data_inject_o.dirty)
+  else $error("tst_snoop_pool: line %h leaves clean as its writeback lands", data_inject_o.addr);
 
   // A message with P of a line never leaves in the cycle of a dirty answer for
   // that line, nor in the next unless the answer was its own

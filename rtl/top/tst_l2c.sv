@@ -120,6 +120,7 @@ module tst_l2c #(
   probe_req_t  [Probers-1:0] probe_req;
   logic        [Probers-1:0] probe_req_ready;
   probe_done_t [Probers-1:0] probe_done;
+  busy_line_t  [        1:0] wb_stored;
 
   logic                       core_tag_rd_valid;
   line_addr_t                 core_tag_rd_addr;
@@ -283,6 +284,7 @@ module tst_l2c #(
         .probe_o            (probe_req[PROBER_SNOOP0+r]),
         .probe_ready_i      (probe_req_ready[PROBER_SNOOP0+r]),
         .probe_done_i       (probe_done[PROBER_SNOOP0+r]),
+        .wb_stored_i        (wb_stored),
         .error_o            (errors[2*r+1]),
         .events_o           (events[2*r+1])
       );
@@ -527,6 +529,7 @@ module tst_l2c #(
     .probe_req_i      (probe_req),
     .probe_req_ready_o(probe_req_ready),
     .probe_done_o     (probe_done),
+    .wb_stored_o      (wb_stored),
     .error_o          (errors[2*MaxRings+1]),
     .events_o         (events[2*MaxRings+1])
   );
