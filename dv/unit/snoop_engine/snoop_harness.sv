@@ -35,6 +35,7 @@ module snoop_harness #(
   localparam int TestReturnWait = 11;
   localparam int TestDirtyRace = 12;
   localparam int TestVictimReturn = 13;
+  localparam int TestWbRace = 14;
 
   localparam int unsigned Lines = 48;
   localparam int unsigned Sets = CFG.SETS;
@@ -100,6 +101,7 @@ module snoop_harness #(
   probe_req_t                         probe;
   logic                               probe_ready;
   probe_done_t                        probe_done;
+  busy_line_t       [            1:0] wb_stored;
   error_event_t                       error;
   event_pulses_t                      events;
 
@@ -163,6 +165,7 @@ module snoop_harness #(
     .probe_o            (probe),
     .probe_ready_i      (probe_ready),
     .probe_done_i       (probe_done),
+    .wb_stored_i        (wb_stored),
     .error_o            (error),
     .events_o           (events)
   );
@@ -185,6 +188,12 @@ module snoop_harness #(
     logic       l1_writable;
     // A dirty L1 answer made the line dirty here and its P has not left since
     logic       answer_dirty;
+    // So did an L1 writeback, whose tag write lands in wb_cycle. Stage-0 reads
+    // of earlier cycles still see the L1 bits from before it.
+    logic       wb_dirty;
+    int         wb_cycle;
+    logic       l1p_before;
+    logic       l1u_before;
   } line_t;
 
   typedef struct {
@@ -347,6 +356,19 @@ module snoop_harness #(
   int               n_dirty_window;
   int               n_prio_dirty;
   int               n_victim_return;
+  // The writeback of the round's line: when it may be shown, how long the
+  // tag port then holds it, and the request driven for the next cycle
+  int               wb_line;
+  int               wb_show_at;
+  int               wb_hold;
+  int               wb_land_at;
+  logic             wb_shown;
+  int               drive_line;
+  int               drive_cycle;
+  int               n_wb_landed;
+  int               n_wb_marked;
+  int               n_wb_window;
+  int               n_wb_tags;
   int               dir_step;
   int               dir_line;
   int               queued_sent;
@@ -615,7 +637,11 @@ module snoop_harness #(
     int   id;
     int   ret_tokens;
     logic changed;
+    logic l1p_seen;
+    logic l1u_seen;
     line = op.line;
+    l1p_seen = (op.cycle < lines[line].wb_cycle) ? lines[line].l1p_before : lines[line].l1p;
+    l1u_seen = (op.cycle < lines[line].wb_cycle) ? lines[line].l1u_before : lines[line].l1u;
     m_out = -1;
     m_alloc = -1;
     for (int i = 0; i < Mshrs; i++) begin
@@ -723,13 +749,13 @@ module snoop_harness #(
           if (lines[line].tokens >= 2) begin
             id = new_msg(line, op.source, op.source, 1, 1'b0, 1'b0, 1'b0, 1'b1);
             lines[line].tokens -= 1;
-            msgs[id].probe = lines[line].l1u;
+            msgs[id].probe = l1u_seen;
             msgs[id].probe_down = 1'b1;
           end else begin
             id = new_msg(line, op.source, op.source, 1, 1'b1, lines[line].dirty, 1'b0, 1'b1);
             lines[line].tokens = 0;
             msgs[id].free_way = 1'b1;
-            msgs[id].probe = lines[line].l1p;
+            msgs[id].probe = l1p_seen;
           end
           changed = 1'b1;
         end
@@ -765,7 +791,7 @@ module snoop_harness #(
             lines[line].prio
           );
           msgs[id].free_way = lines[line].prio;
-          msgs[id].probe = lines[line].l1p;
+          msgs[id].probe = l1p_seen;
           lines[line].tokens = 0;
           changed = 1'b1;
         end else if (ret_tokens != 0) begin
@@ -794,6 +820,11 @@ module snoop_harness #(
       if (id >= 0 && msgs[id].prio && msgs[id].dirty && !msgs[id].from_victim &&
           !tag_mem[lines[line].set][lines[line].way].state.dirty) begin
         n_dirty_window++;
+      end
+      // The engine's stage 1 sees the tag read of the last cycle
+      if (id >= 0 && msgs[id].prio && lines[line].wb_dirty) begin
+        if (tag_ways[lines[line].way].state.dirty) n_wb_tags++;
+        else n_wb_window++;
       end
       if (id >= 0) begin
         msgs[id].mergeable = msgs[id].prio;
@@ -890,7 +921,10 @@ module snoop_harness #(
            ));
     end
     if (is_data && msgs[id].prio && msgs[id].dirty) n_prio_dirty++;
-    if (is_data && msgs[id].prio) lines[line].answer_dirty = 1'b0;
+    if (is_data && msgs[id].prio) begin
+      lines[line].answer_dirty = 1'b0;
+      lines[line].wb_dirty = 1'b0;
+    end
     if (is_data) begin
       line_data_t want;
       want = msgs[id].from_victim ? msgs[id].victim_data : line_content(line, lines[line].version);
@@ -1006,7 +1040,12 @@ module snoop_harness #(
       line_q[i].delete();
       lines[i].push_pending = 1'b0;
       lines[i].answer_dirty = 1'b0;
+      lines[i].wb_dirty = 1'b0;
+      lines[i].wb_cycle = 0;
     end
+    wb_line = -1;
+    wb_shown = 1'b0;
+    drive_cycle = -1;
     for (int m = 0; m < Mshrs; m++) mshrs[m] = '{default: 0};
     for (int v = 0; v < Victims; v++) begin
       victims[v] = '{default: 0};
@@ -1107,6 +1146,7 @@ module snoop_harness #(
       evict_out       <= '0;
       probe_ready     <= 1'b0;
       probe_done      <= '0;
+      wb_stored       <= '0;
       drained_o       <= 1'b0;
       flip            <= '0;
       reset_model();
@@ -1590,6 +1630,8 @@ module snoop_harness #(
       n_kept++;
       return;
     end
+    drive_line       = line;
+    drive_cycle      = cycle;
     snoop_req        <= '0;
     snoop_req.valid  <= 1'b1;
     snoop_req.addr   <= lines[line].addr;
@@ -1633,9 +1675,12 @@ module snoop_harness #(
         data_ready <= stop_i || (rnd(0, 99) < rate_ready);
       end
     endcase
+    // The writeback test holds the probe queue until its writeback has landed
     probe_ready <= (stop_i || (test_i == TestLatency) || (test_i == TestProbeBypass) || 1'(rnd(
       0, 3
-    ) != 0)) && (probe_answer_q.size() + l1_line_q.size() < int'(ProbeEntries));
+    ) != 0)) && (probe_answer_q.size() + l1_line_q.size() < int'(ProbeEntries)) &&
+        !(test_i == TestWbRace && wb_line >= 0);
+    wb_stored <= '0;
     probe_hold <= !stop_i && (test_i == TestProbeBypass) && (cycle % 40) < 25;
 
     // L1 bits the core port writes after a probe, in answer order, and the
@@ -1669,6 +1714,7 @@ module snoop_harness #(
     end
 
     if (stop_i) begin
+      writeback(1'b1);
       drain();
       return;
     end
@@ -1697,9 +1743,11 @@ module snoop_harness #(
         TestQueued:      stim_queued();
         TestDirtyRace:   stim_dirty_race();
         TestVictimReturn: stim_victim_return();
+        TestWbRace:      stim_wb_race();
         default:         stim_random(rate_req, 1'b0);
       endcase
     end
+    writeback(1'b0);
     neighbours();
   endtask
 
@@ -1745,7 +1793,7 @@ module snoop_harness #(
     logic full;
     quiet_test = (test_i == TestLatency) || (test_i == TestProbeBypass) || (test_i == TestBasic) ||
                  (test_i == TestQueued) || (test_i == TestDirtyRace) ||
-                 (test_i == TestVictimReturn);
+                 (test_i == TestVictimReturn) || (test_i == TestWbRace);
     // Keep within the protocol bound and the open-message table
     full = pending_msgs(1'b0) > QueueLimit || pending_msgs(1'b1) >= prio_limit();
 
@@ -2111,6 +2159,95 @@ module snoop_harness #(
     endcase
   endtask
 
+  // A line the L1 holds unique and has stored to, with all 16 tokens here. A
+  // GETM draws P while the probe of another line heads the probe queue and
+  // the L1 takes no probe, and the L1's writeback of the line lands before,
+  // around or after the decision. Every other block of rounds a GETS takes a
+  // copy first. Requests avoid the cycles of this stop's home slot, which may
+  // be reserved.
+  function automatic int open_cycle(int at);
+    return (at % int'(CFG.NUM_STOPS) == int'(StopId)) ? at + 1 : at;
+  endfunction
+
+  task automatic stim_wb_race();
+    int round;
+    int line;
+    int block;
+    int getm_at;
+    if ((cycle % 64) != 0) return;
+    round = cycle / 64;
+    line  = 2 * (round % (Lines / 2));
+    block = line + 1;
+    if (wb_line >= 0 || sched_cycle.size() != 0 || !line_quiet(line) || !line_quiet(block)) begin
+      return;
+    end
+    install(line, 16, 1'b1, 1'b0, 1'b1, 1'b1);
+    install(block, 3, 1'b0, 1'b0, 1'b1, 1'b0);
+    schedule(open_cycle(cycle + 1), block, 1);
+    if ((round / 68) % 2 == 0) begin
+      getm_at = open_cycle(cycle + 4);
+    end else begin
+      schedule(open_cycle(cycle + 4), line, 0);
+      getm_at = open_cycle(cycle + 7);
+    end
+    schedule(getm_at, line, 1);
+    wb_line    = line;
+    wb_shown   = 1'b0;
+    wb_show_at = getm_at + (round % 17) - 4;
+    wb_hold    = (round / 17) % 4;
+  endtask
+
+  // The core port's last step of the writeback, landing in the next cycle. It
+  // is shown only while the line is outside the snoop stages and no probe of
+  // it is offered or in the probe service, and the tag port may then hold it
+  // for a few cycles while snoops of the line go on. The tag write sets dirty
+  // and clears the L1 bits, and the array holds the stored line from then on.
+  task automatic writeback(logic now);
+    int line;
+    logic probed;
+    if (wb_line < 0) return;
+    line = wb_line;
+    probed = probe_valid && probe.addr == lines[line].addr;
+    foreach (probe_answer_q[k]) probed |= msgs[probe_answer_q[k]].line == line;
+    foreach (l1_line_q[k]) probed |= l1_line_q[k] == line;
+    if (!wb_shown && (now || (cycle + 1 >= wb_show_at && !line_busy(line) &&
+        !(drive_cycle == cycle && drive_line == line) && !probed))) begin
+      wb_shown   = 1'b1;
+      wb_land_at = now ? cycle + 1 : cycle + 1 + wb_hold;
+    end
+    if (!wb_shown && cycle > wb_show_at + 200) begin
+      fail($sformatf("writeback of line %0d never shown", line));
+      wb_line = -1;
+      return;
+    end
+    if (!wb_shown || (cycle + 1 < wb_land_at && !now)) return;
+
+    wb_stored[rnd(0, 1)] <= '{valid: 1'b1, addr: lines[line].addr};
+    tag_mem[lines[line].set][lines[line].way].state.dirty      <= 1'b1;
+    tag_mem[lines[line].set][lines[line].way].state.l1_present <= 1'b0;
+    tag_mem[lines[line].set][lines[line].way].state.l1_unique  <= 1'b0;
+    lines[line].l1p_before  = lines[line].l1p;
+    lines[line].l1u_before  = lines[line].l1u;
+    lines[line].wb_cycle    = cycle + 1;
+    lines[line].l1p         = 1'b0;
+    lines[line].l1u         = 1'b0;
+    lines[line].l1_writable = 1'b0;
+    lines[line].version++;
+    lines[line].dirty       = 1'b1;
+    lines[line].wb_dirty    = 1'b1;
+    // Messages with P of the line still queued leave with the store
+    for (int k = 0; k < line_q[line].size(); k++) begin
+      int q;
+      q = line_q[line][k];
+      if (msgs[q].prio && !msgs[q].dirty) n_wb_marked++;
+      if (msgs[q].prio) msgs[q].dirty = 1'b1;
+    end
+    if (trace) $display("[ring %0d cycle %0d] writeback of line %0d lands", RING, cycle + 1, line);
+    n_wb_landed++;
+    wb_line  = -1;
+    wb_shown = 1'b0;
+  endtask
+
   // A snoop that needs the L1, then one that does not; the second must not wait
   task automatic stim_probe_bypass();
     int a;
@@ -2183,6 +2320,10 @@ module snoop_harness #(
     n_dirty_window = 0;
     n_prio_dirty = 0;
     n_victim_return = 0;
+    n_wb_landed = 0;
+    n_wb_marked = 0;
+    n_wb_window = 0;
+    n_wb_tags = 0;
     n_queued_group = 0;
     n_flip = 0;
     n_left_old_epoch = 0;

@@ -79,6 +79,7 @@ module tb;
       "return_wait":  test = 11;
       "dirty_race":   test = 12;
       "victim_return": test = 13;
+      "wb_race":      test = 14;
       default: begin
         $error("unknown test %s", name);
         $fatal(1);
@@ -163,6 +164,26 @@ module tb;
       need(1, "queued P messages marked by the answer", g_ring[1].u_harness.n_dirty_marked, 20);
       need(0, "P decided before the tags showed the answer", g_ring[0].u_harness.n_dirty_window, 10);
       need(1, "P decided before the tags showed the answer", g_ring[1].u_harness.n_dirty_window, 10);
+    end
+    // A writeback that lands after the decision reaches the queued message
+    // through its open entry, one that lands in its stage-1 cycle too
+    if (test == 14) begin
+      for (int r = 0; r < Rings; r++) begin
+        int landed;
+        int marked;
+        int window;
+        int tags;
+        landed = (r == 0) ? g_ring[0].u_harness.n_wb_landed : g_ring[1].u_harness.n_wb_landed;
+        marked = (r == 0) ? g_ring[0].u_harness.n_wb_marked : g_ring[1].u_harness.n_wb_marked;
+        window = (r == 0) ? g_ring[0].u_harness.n_wb_window : g_ring[1].u_harness.n_wb_window;
+        tags = (r == 0) ? g_ring[0].u_harness.n_wb_tags : g_ring[1].u_harness.n_wb_tags;
+        $display("ring %0d: %0d writebacks, %0d queued P messages marked, %0d P decided from a stale read, %0d after the tags showed it",
+                 r, landed, marked, window, tags);
+        need(r, "writebacks landed", landed, 200);
+        need(r, "queued P messages marked by a writeback", marked, 50);
+        need(r, "P decided from a read before the writeback", window, 3);
+        need(r, "P decided after the tags showed the writeback", tags, 20);
+      end
     end
     if (test == 13) begin
       $display("returns re-injected while a victim held the line: %0d and %0d",
@@ -304,7 +325,7 @@ module tb;
         need(ring, "P-message merges", n_merge_prio, 100);
       end
       // Checked at the end of the run
-      12, 13: ;
+      12, 13, 14: ;
       default: begin
         need(ring, "records", n_record, 5);
         need(ring, "holder notes", n_holder, 5);
