@@ -1051,6 +1051,20 @@ reach from the ports.
        L1 answers from its writeback buffer. The writeback that follows is
        dropped, the MSHR is told once that the L1 holds no copy, and the L1
        bits of the MSHR's later grant stay set.
+   * - ``core_port/wb_clear_before_answer``
+     - As ``wb_crossed_mshr``, with the dropped writeback's last step held by
+       a snoop of its line while the MSHR answers the L1. The MSHR must be
+       told that the L1 holds no copy before that answer, not after it.
+   * - ``core_port/wb_clear_answer_on_way``
+     - As ``wb_crossed_mshr``, with the MSHR's answer held on ``core_rsp``
+       when the dropped writeback's first beat is taken, and released 0 to 6
+       cycles later. The answer is the L1's next response, so neither the
+       MSHR nor the tags may lose the L1 bits it grants.
+   * - ``core_port/wb_clear_upgrade``
+     - A second upgrade waits while the L1 stores after the first and answers
+       a snoop's downgrade from its writeback buffer. The dropped writeback's
+       clear waits behind an older writeback, and the second upgrade,
+       answered after the first beat, must carry the stored line.
    * - ``snoop_engine/overflow``, ``mshr_file/errors``, ``ring_stop`` directed
      - Each error kind of the unit, including two in one cycle, is raised
        with the table's outcome. Two in one cycle leave in one event with
@@ -1151,8 +1165,9 @@ The assumptions of each harness are:
   handshake, every take is one the entry accepts, and the line has at most
   16 tokens and one P. Allocations and holder notes carry legal line states.
   The core port clears the entry's L1 copy for a dropped writeback only in an
-  entry that answers the L1 and counts it neither unique nor is given a
-  unique copy by a holder note in that cycle.
+  entry that answers the L1, counts it not unique unless the entry's own
+  probe is still out, and is not given a unique copy by a holder note in that
+  cycle.
 * ``evict_entries``: a claim comes from a request of its line in the snoop
   pipeline, and the takers refuse an offer while its line is there. A claim
   of an entry already handed to a COLLECT leaves the COLLECT nothing to

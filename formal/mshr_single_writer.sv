@@ -89,17 +89,6 @@ module mshr_single_writer (
     else assume (rst_ni);
   end
 
-  // The core port drops a writeback, and clears the entry's L1 copy, only in
-  // an entry that answers the L1 and does not count it unique. A holder note
-  // that gives the entry a unique L1 copy in the same cycle would mean the
-  // tags count the L1 unique, and such a writeback is written, not dropped.
-  always_comb begin
-    if (l1_lost_i) begin
-      assume (!free_o && view_o.kind != REQ_COLLECT && !l1_unique_o);
-      assume (!(holder_i.valid && holder_i.state.l1_unique));
-    end
-  end
-
   // What the entry holds, from its ports alone
   logic [5:0] tokens_q;
   logic       prio_q;
@@ -156,6 +145,29 @@ module mshr_single_writer (
       l1_unique_q  <= l1_unique_d;
       probe_wait_q <= (probe_wait_q || probe_sent_i) && !probe_done_i;
       load_wait_q  <= (load_wait_q || load_sent_i) && !load_data_i;
+    end
+  end
+
+  // A probe of this allocation still out
+  logic probe_out_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      probe_out_q <= 1'b0;
+    end else begin
+      probe_out_q <= (probe_out_q || probe_sent_i) && !probe_done_i && !alloc_i;
+    end
+  end
+
+  // The core port drops a writeback, and clears the entry's L1 copy, only in
+  // an entry that answers the L1 and does not count it unique, unless the
+  // entry's own probe is still out. A holder note that gives the entry a
+  // unique L1 copy in the same cycle would mean the tags count the L1 unique,
+  // and such a writeback is written, not dropped.
+  always_comb begin
+    if (l1_lost_i) begin
+      assume (!free_o && view_o.kind != REQ_COLLECT && (!l1_unique_o || probe_out_q));
+      assume (!(holder_i.valid && holder_i.state.l1_unique));
     end
   end
 

@@ -55,6 +55,7 @@ module tst_core_hit_pipe #(
   input tst_pkg::busy_line_t    [       WB_ENTRIES-1:0]                           wb_lines_i,
   input tst_pkg::busy_line_t    [       WB_ENTRIES-1:0]                           wb_settle_i,
   input logic                   [       WB_ENTRIES-1:0]                           wb_dirty_i,
+  input logic                   [       WB_ENTRIES-1:0]                           wb_clear_i,
   input logic                                                                     wb_hold_i,
   input tst_pkg::busy_line_t    [    PROBE_ENTRIES-1:0]                           probe_lines_i,
 
@@ -449,6 +450,17 @@ module tst_core_hit_pipe #(
   end
 
   assign hit_state = tag_rd_ways_i[hit_pick[WayBits-1:0]].state;
+
+  // A writeback of the line whose clear of the L1 bits has not landed: the L1
+  // holds no copy although the tags may still say so
+  logic s2_wb_clear;
+
+  always_comb begin
+    s2_wb_clear = 1'b0;
+    for (int i = 0; i < WB_ENTRIES; i++) begin
+      s2_wb_clear |= wb_lines_i[i].valid && wb_clear_i[i] && wb_lines_i[i].addr == s2_q.req.addr;
+    end
+  end
   assign victim_entry = tag_rd_ways_i[victim_way];
   assign all_tokens = 32'(hit_state.tokens) == TokensPerLine;
   assign s2_busy = line_busy(busy_i, s2_q.req.addr);
@@ -477,7 +489,7 @@ module tst_core_hit_pipe #(
         end
         CORE_UPGRADE: begin
           s3_d.action   = all_tokens ? ACT_HIT : ACT_MISS;
-          s3_d.has_data = !hit_state.l1_present;
+          s3_d.has_data = !hit_state.l1_present || s2_wb_clear;
         end
         default: begin
           s3_d.action = all_tokens ? ACT_HIT : ACT_MISS;
@@ -580,10 +592,12 @@ module tst_core_hit_pipe #(
   // A writeback of the line blocks a commit until it is decided and its beats
   // are in the array. A hit, or a miss of a line in the array, then takes its
   // last step over: the hit sets dirty with its L1 bits, and the MSHR starts
-  // with the writeback's dirty bit and no L1 copy.
+  // with the writeback's dirty bit and, while the writeback's clear is still
+  // due, no L1 copy.
   logic wb_block;
   logic wb_take;
   logic wb_dirty;
+  logic wb_clear;
   logic wb_absorbs;
 
   assign wb_absorbs = (s3_q.action == ACT_HIT) || ((s3_q.action == ACT_MISS) && s3_q.data_in_array);
@@ -592,11 +606,13 @@ module tst_core_hit_pipe #(
     wb_block = 1'b0;
     wb_take  = 1'b0;
     wb_dirty = 1'b0;
+    wb_clear = 1'b0;
     for (int i = 0; i < WB_ENTRIES; i++) begin
       if (wb_lines_i[i].valid && wb_lines_i[i].addr == s3_addr) begin
         wb_block |= !(wb_settle_i[i].valid && wb_absorbs);
         wb_take |= wb_settle_i[i].valid;
         wb_dirty |= wb_settle_i[i].valid && wb_dirty_i[i];
+        wb_clear |= wb_settle_i[i].valid && wb_clear_i[i];
       end
     end
   end
@@ -679,11 +695,11 @@ module tst_core_hit_pipe #(
     alloc_o.core_id = s3_q.req.id;
     alloc_o.core_kind = s3_q.req.kind;
     alloc_o.state = s3_q.state;
-    if (wb_take) begin
+    if (wb_clear) begin
       alloc_o.state.l1_present = 1'b0;
       alloc_o.state.l1_unique = 1'b0;
-      alloc_o.state.dirty = s3_q.state.dirty || wb_dirty;
     end
+    alloc_o.state.dirty = s3_q.state.dirty || wb_dirty;
     alloc_o.data_in_array = s3_q.data_in_array;
     alloc_o.victim = victim_slot;
   end

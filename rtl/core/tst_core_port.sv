@@ -112,6 +112,8 @@ module tst_core_port #(
   busy_line_t [WbEntries-1:0] wb_lines;
   busy_line_t [WbEntries-1:0] wb_settle;
   logic [WbEntries-1:0] wb_dirty;
+  logic [WbEntries-1:0] wb_clear;
+  logic wb_on_way;
   logic wb_hold;
   busy_line_t settle;
   busy_line_t probe_finished;
@@ -199,6 +201,7 @@ module tst_core_port #(
     .wb_lines_i       (wb_lines),
     .wb_settle_i      (wb_settle),
     .wb_dirty_i       (wb_dirty),
+    .wb_clear_i       (wb_clear),
     .wb_hold_i        (wb_hold),
     .probe_lines_i    (probe_held),
     .alloc_valid_o    (alloc_valid_o),
@@ -246,6 +249,8 @@ module tst_core_port #(
     .conflict_o      (rsp_conflict),
     .offer_addr_i    (core_req_i.addr),
     .offer_pending_o (rsp_pending),
+    .wb_addr_i       (core_wb_i.addr),
+    .wb_on_way_o     (wb_on_way),
     .hold_valid_i    (probe_valid_o),
     .hold_addr_i     (probe_o.addr)
   );
@@ -262,6 +267,7 @@ module tst_core_port #(
     .core_wb_valid_i    (core_wb_valid_i),
     .core_wb_ready_o    (core_wb_ready_o),
     .core_wb_i          (core_wb_i),
+    .rsp_on_way_i       (wb_on_way),
     .probe_shown_valid_i(probe_valid_o),
     .probe_shown_addr_i (probe_o.addr),
     .probe_issued_i     (probe_issued),
@@ -292,6 +298,7 @@ module tst_core_port #(
     .lines_o            (wb_lines),
     .settle_lines_o     (wb_settle),
     .settle_dirty_o     (wb_dirty),
+    .settle_clear_o     (wb_clear),
     .stage3_line_i      (stage3_line),
     .settle_i           (settle),
     .check_addr_i       (check_addr),

@@ -37,6 +37,8 @@ module tst_core_rsp #(
   output logic                [CHECKS-1:0] conflict_o,
   input  tst_pkg::line_addr_t              offer_addr_i,
   output logic                             offer_pending_o,
+  input  tst_pkg::line_addr_t              wb_addr_i,
+  output logic                             wb_on_way_o,
   input  logic                             hold_valid_i,
   input  tst_pkg::line_addr_t              hold_addr_i
 );
@@ -274,6 +276,7 @@ module tst_core_rsp #(
       conflict_o[i] = line_on_way(check_addr_i[i]);
     end
     offer_pending_o = line_on_way(offer_addr_i);
+    wb_on_way_o = line_on_way(wb_addr_i);
   end
 
 `ifndef SYNTHESIS

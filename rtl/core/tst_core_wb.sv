@@ -2,10 +2,13 @@
 // beat, two beat writes into the data array, and then the tag write that
 // clears the L1 bits and sets dirty. We write a writeback only while the L1
 // holds its line unique by our account, in the tags or in the MSHR that holds
-// the line. Any other writeback crossed a probe answer and is dropped, and the
-// L1 bits of its line are cleared, because the L1 answered from its writeback
-// buffer and holds no copy. A request of the line in stage 3 may take over
-// the last step of a writeback, so a hit right after one is not held up.
+// the line. Any other writeback crossed a probe answer and is dropped, because
+// the L1 answered from its writeback buffer and holds no copy. Its clear of
+// the L1 bits reaches an MSHR of the line in the cycle after the first beat
+// and the tags at the entry's last step, unless a response of the line was
+// already on its way to the L1, which then holds that response's copy. A
+// request of the line in stage 3 may take over the last step of a writeback,
+// so a hit right after one is not held up.
 module tst_core_wb #(
   parameter tst_pkg::tst_cfg_t CFG           = tst_pkg::TstCfgDefault,
   parameter type               core_wb_t     = tst_pkg::core_wb_t,
@@ -19,6 +22,7 @@ module tst_core_wb #(
   input  logic     core_wb_valid_i,
   output logic     core_wb_ready_o,
   input  core_wb_t core_wb_i,
+  input  logic     rsp_on_way_i,
 
   input logic probe_shown_valid_i,
   input tst_pkg::line_addr_t probe_shown_addr_i,
@@ -54,6 +58,7 @@ module tst_core_wb #(
   output tst_pkg::busy_line_t [   WB_ENTRIES-1:0] lines_o,
   output tst_pkg::busy_line_t [   WB_ENTRIES-1:0] settle_lines_o,
   output logic                [   WB_ENTRIES-1:0] settle_dirty_o,
+  output logic                [   WB_ENTRIES-1:0] settle_clear_o,
   input  tst_pkg::busy_line_t                     stage3_line_i,
   input  tst_pkg::busy_line_t                     settle_i,
   input  tst_pkg::line_addr_t [PROBE_ENTRIES-1:0] check_addr_i,
@@ -75,14 +80,16 @@ module tst_core_wb #(
   typedef logic [PtrBits-1:0] wb_idx_t;
 
   // An entry is decided by its first beat (crossed, by_mshr) or by its lookup
-  // (keep). Done means its last step is over: the tag write, the clear of the
-  // L1 bits, or a take-over by a probe or a request.
+  // (keep). Clear means the L1 bits still count the L1's copy. Done means its
+  // last step is over: the tag write, the clear of the L1 bits, or a take-over
+  // by a probe or a request.
   typedef struct packed {
     logic                    valid;
     line_addr_t              addr;
     logic                    complete;
     logic                    crossed;
     logic                    by_mshr;
+    logic                    clear;
     way_idx_t                mshr_way;
     logic                    looked;
     logic                    keep;
@@ -142,8 +149,11 @@ module tst_core_wb #(
 
   assign count = tail_q - head_q;
   assign fill_idx = expect_last_q ? wb_idx_t'(tail_q - 1'b1) : tail_q[PtrBits-1:0];
+  // It also waits while a request of its line is in stage 3, so that nothing
+  // of the line is answered or allocated in the cycle the writeback arrives
   assign first_blocked = probe_asked ||
-      (probe_shown_valid_i && (probe_shown_addr_i == core_wb_i.addr));
+      (probe_shown_valid_i && (probe_shown_addr_i == core_wb_i.addr)) ||
+      (stage3_line_i.valid && (stage3_line_i.addr == core_wb_i.addr));
   assign core_wb_ready_o = ready_en_q && active_i &&
       (expect_last_q || (32'(count) < WB_ENTRIES && !first_blocked));
   assign accept = core_wb_valid_i && core_wb_ready_o;
@@ -154,12 +164,15 @@ module tst_core_wb #(
   // the beats are in the array, so the cycle after that beat takes none
   assign req_hold_o = last_beat_q;
 
-  // The first beat decides against the probes and MSHRs of its line. A probe
-  // answered and not yet finished, or an MSHR probe whose done pulse has not
-  // reached its entry, has not cleared the L1-unique bit yet.
+  // The first beat decides against the probes, MSHRs and responses of its
+  // line. A probe answered and not yet finished, or an MSHR probe whose done
+  // pulse has not reached its entry, has not cleared the L1-unique bit yet.
+  // The L1 takes a response that is on its way after this beat, so the
+  // writeback is older than that response and its clear is void.
   logic offer_mshr;
   logic offer_unique;
   way_idx_t offer_way;
+  logic [CFG.MSHRS-1:0] offer_match;
 
   always_comb begin
     crossing = probe_finished_i.valid && (probe_finished_i.addr == core_wb_i.addr);
@@ -170,8 +183,9 @@ module tst_core_wb #(
     offer_unique = 1'b0;
     offer_way    = '0;
     for (int m = 0; m < CFG.MSHRS; m++) begin
-      if (mshr_view_i[m].valid && mshr_view_i[m].kind != REQ_COLLECT &&
-          mshr_view_i[m].addr == core_wb_i.addr) begin
+      offer_match[m] = mshr_view_i[m].valid && mshr_view_i[m].kind != REQ_COLLECT &&
+          mshr_view_i[m].addr == core_wb_i.addr;
+      if (offer_match[m]) begin
         offer_mshr   = 1'b1;
         offer_unique = mshr_unique_i[m];
         offer_way    = mshr_view_i[m].way;
@@ -288,20 +302,35 @@ module tst_core_wb #(
   assign beat_o.beat  = beat_second;
   assign beat_o.data  = data_q[beat_idx][beat_second];
 
+  // Clear of a dropped entry's L1 bits in the MSHR that held its line at the
+  // first beat, in the next cycle. The MSHR answers nothing in that cycle, so
+  // its next answer already finds the L1 copy gone. An MSHR that left at the
+  // first beat wrote its tags then, and the clear goes to the tags instead.
+  logic [CFG.MSHRS-1:0] lost_q;
+  wb_idx_t lost_idx_q;
+  logic [CFG.MSHRS-1:0] mshr_here;
+
+  always_comb begin
+    for (int m = 0; m < CFG.MSHRS; m++) begin
+      mshr_here[m] = mshr_view_i[m].valid;
+    end
+  end
+
+  assign mshr_lost_o = lost_q & mshr_here;
+
   // Last step, oldest entry first. A kept entry clears the L1 bits and sets
   // dirty once both beats are in the array. A dropped one clears the L1 bits
-  // in the MSHR that holds its line, or else in the tags if they show them
-  // set. Neither happens while a snoop, a probe or the evict unit has the
-  // line, because their probe must report this data as dirty and the clear
-  // must follow their own write. A kept entry also waits for the MSHR of its
-  // line to leave, and every entry waits while a request of the line is in
-  // stage 3, which takes the step over when it commits. An invalidate probe
-  // that answers with the written data takes a kept entry over too.
+  // in the tags if they show them set and no MSHR has taken the clear.
+  // Neither happens while a snoop, a probe or the evict unit has the line,
+  // because their probe must report this data as dirty and the tag array
+  // orders no core-side write against a snoop of the same line. A kept entry
+  // also waits for the MSHR of its line to leave, and every entry waits while
+  // a request of the line is in stage 3, which takes the step over when it
+  // commits. An invalidate probe that answers with the written data takes a
+  // kept entry over too.
   logic done_found;
   wb_idx_t done_idx;
   logic done_blocked;
-  logic done_mshr;
-  logic [CFG.MSHRS-1:0] done_mshr_match;
   logic done_write;
   logic upd_shown_q;
   wb_idx_t upd_idx_q;
@@ -340,21 +369,14 @@ module tst_core_wb #(
     end
     done_blocked |= entry_q[done_idx].keep && mshr_hold[done_idx];
     done_blocked |= stage3_line_i.valid && stage3_line_i.addr == addr;
-    for (int m = 0; m < CFG.MSHRS; m++) begin
-      done_mshr_match[m] = mshr_view_i[m].valid && mshr_view_i[m].kind != REQ_COLLECT &&
-          mshr_view_i[m].addr == addr;
-    end
   end
 
-  assign done_mshr = !entry_q[done_idx].keep && (|done_mshr_match);
   assign done_write = entry_q[done_idx].keep ||
-      (!done_mshr && entry_q[done_idx].owned && !entry_q[done_idx].stale);
+      (entry_q[done_idx].clear && entry_q[done_idx].owned && !entry_q[done_idx].stale);
 
   // Once shown, the write stays until the tag array takes it
   assign upd_valid_o = upd_shown_q || (done_found && !done_blocked && done_write);
   assign upd_stale_o = entry_q[done_idx].stale;
-  assign mshr_lost_o = (done_found && !upd_shown_q && !done_blocked && done_mshr) ?
-      done_mshr_match : '0;
 
   // A kept entry whose way is filled with another line is finished without
   // its tag write, unless that write is already shown
@@ -388,6 +410,7 @@ module tst_core_wb #(
            !(upd_shown_q && upd_idx_q == wb_idx_t'(i))));
       settle_lines_o[i].addr = entry_q[i].addr;
       settle_dirty_o[i] = entry_q[i].keep && !entry_q[i].done;
+      settle_clear_o[i] = entry_q[i].clear && !entry_q[i].done;
     end
   end
 
@@ -409,10 +432,17 @@ module tst_core_wb #(
       upd_shown_q <= 1'b0;
       upd_idx_q <= '0;
       last_beat_q <= 1'b0;
+      lost_q <= '0;
+      lost_idx_q <= '0;
       error_o <= '0;
     end else begin
       error_o <= '0;
       last_beat_q <= accept && expect_last_q;
+      lost_q <= '0;
+      lost_idx_q <= fill_idx;
+      if (|mshr_lost_o) begin
+        entry_q[lost_idx_q].clear <= 1'b0;
+      end
 
       // Stale entries first, so a new writeback taken into a freed entry wins
       for (int i = 0; i < WB_ENTRIES; i++) begin
@@ -454,9 +484,13 @@ module tst_core_wb #(
             entry_q[fill_idx] <= '0;
             entry_q[fill_idx].valid <= 1'b1;
             entry_q[fill_idx].addr <= core_wb_i.addr;
-            entry_q[fill_idx].crossed <= crossing || (offer_mshr && !offer_unique);
-            entry_q[fill_idx].by_mshr <= !crossing && offer_mshr && offer_unique;
+            entry_q[fill_idx].crossed <= crossing || (offer_mshr && !offer_unique) || rsp_on_way_i;
+            entry_q[fill_idx].by_mshr <= !crossing && !rsp_on_way_i && offer_mshr && offer_unique;
+            entry_q[fill_idx].clear <= !rsp_on_way_i;
             entry_q[fill_idx].mshr_way <= offer_way;
+            if ((crossing || !offer_unique) && !rsp_on_way_i) begin
+              lost_q <= offer_match;
+            end
             tail_q <= tail_q + 1'b1;
             expect_last_q <= 1'b1;
           end
@@ -482,10 +516,10 @@ module tst_core_wb #(
 
       upd_shown_q <= upd_valid_o && !upd_ready_i;
       upd_idx_q   <= done_idx;
-      if ((upd_valid_o && upd_ready_i) || (|mshr_lost_o)) begin
+      if (upd_valid_o && upd_ready_i) begin
         entry_q[done_idx].done <= 1'b1;
       end
-      if (done_found && !upd_shown_q && !done_blocked && !done_write && !done_mshr) begin
+      if (done_found && !upd_shown_q && !done_blocked && !done_write) begin
         entry_q[done_idx].done <= 1'b1;
       end
 
@@ -571,9 +605,18 @@ module tst_core_wb #(
   a_lost_one_mshr :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(mshr_lost_o))
   else $error("L1 bits of one line cleared in two MSHRs");
+  a_lost_dropped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (|mshr_lost_o) |-> entry_q[lost_idx_q].valid && entry_q[lost_idx_q].crossed &&
+      entry_q[lost_idx_q].clear)
+  else $error("L1 bits cleared in an MSHR for a writeback that is not dropped");
+  a_kept_clears :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      upd_valid_o && entry_q[done_idx].keep |-> entry_q[done_idx].clear)
+  else $error("kept writeback with its L1 bits already cleared");
   a_no_step_under_commit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (upd_valid_o && !upd_shown_q) || (|mshr_lost_o) |->
+      (upd_valid_o && !upd_shown_q) |->
       !(stage3_line_i.valid && stage3_line_i.addr == entry_q[done_idx].addr))
   else $error("writeback step started while a request of its line is in stage 3");
   // A kept writeback's beats land before any later grant of its line: an

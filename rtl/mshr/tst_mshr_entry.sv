@@ -121,8 +121,6 @@ module tst_mshr_entry #(
   logic arr_valid_q, arr_valid_d;
   logic l1_present_q, l1_present_d;
   logic l1_unique_q, l1_unique_d;
-  // The L1 was answered after its last probe answer, or since allocation
-  logic l1_granted_q, l1_granted_d;
   logic l1_lost;
 
   // Requests seen while outstanding; fdest equal to this stop means none
@@ -255,7 +253,8 @@ module tst_mshr_entry #(
   assign inject_req_o = phase_q == PHASE_INJECT && !busy_match && !in_flight_q && !blocked_q &&
       !(kind_q == REQ_COLLECT && tokens_q == '0);
 
-  assign rsp_req_o = respond_ready && (!head_data || buf_valid_q);
+  // A response decided in the cycle of a clear would still count the L1 copy
+  assign rsp_req_o = respond_ready && (!head_data || buf_valid_q) && !l1_lost_i;
   assign rsp_id_o = ids_q[head_q];
   assign rsp_has_data_o = head_data;
   assign rsp_grant_o = (head_write || (CFG.EXCLUSIVE_GRANT && tokens_q == AllTokens && !rec_any)) ?
@@ -304,9 +303,9 @@ module tst_mshr_entry #(
     end
   end
 
-  // A clear from the core port counts unless an answer followed the last
-  // probe answer, or comes now
-  assign l1_lost = l1_lost_i && (probe_done_i || !l1_granted_q) && !rsp_done_i;
+  // The core port sends a clear only in the cycle after a dropped writeback's
+  // first beat, and never while a response of the line is on its way
+  assign l1_lost = l1_lost_i && phase_q != PHASE_IDLE;
 
   // Tag write at hand-on; a way whose data leaves keeps P with no tokens until read out
   always_comb begin
@@ -432,7 +431,6 @@ module tst_mshr_entry #(
     arr_valid_d  = arr_valid_q;
     l1_present_d = l1_present_q;
     l1_unique_d  = l1_unique_q;
-    l1_granted_d = l1_granted_q;
     rec_fdest_d  = rec_fdest_q;
     rec_store_d  = rec_store_q;
     in_flight_d  = in_flight_q;
@@ -492,9 +490,10 @@ module tst_mshr_entry #(
     end
     if (probe_done_i) begin
       probe_wait_d = 1'b0;
-      l1_granted_d = 1'b0;
       l1_unique_d  = 1'b0;
-      l1_present_d = probe_done_kind_i == PROBE_DOWNGRADE && probe_had_copy_i;
+      // An L1 that answers from its writeback buffer keeps no copy, so a
+      // downgrade never brings back a copy that a dropped writeback cleared
+      l1_present_d = l1_present_q && probe_done_kind_i == PROBE_DOWNGRADE && probe_had_copy_i;
       if (probe_dirty_i) begin
         // the core port has written the L1's line into the array
         dirty_d = 1'b1;
@@ -508,7 +507,6 @@ module tst_mshr_entry #(
       head_d = (32'(head_q) == Merges - 1) ? '0 : head_q + 1'b1;
       l1_present_d = 1'b1;
       l1_unique_d = l1_unique_q || rsp_done_grant_i == GRANT_UNIQUE;
-      l1_granted_d = 1'b1;
     end
     if (merge_i) begin
       ids_d[tail] = merge_id_i;
@@ -538,7 +536,6 @@ module tst_mshr_entry #(
           arr_valid_d = alloc_data_i.data_in_array && alloc_data_i.state.tokens != '0;
           l1_present_d = alloc_kind != ALLOC_COLLECT && alloc_data_i.state.l1_present;
           l1_unique_d = alloc_kind != ALLOC_COLLECT && alloc_data_i.state.l1_unique;
-          l1_granted_d = 1'b0;
           rec_fdest_d = stop_id_i;
           rec_store_d = 1'b0;
           back_d = 1'b0;
@@ -643,8 +640,7 @@ module tst_mshr_entry #(
     endcase
 
     // A writeback that crossed a probe answer was dropped: the L1 answered
-    // from its writeback buffer and kept nothing. After a later answer the
-    // L1 holds that answer's copy, so the clear is ignored then.
+    // from its writeback buffer and kept nothing
     if (l1_lost) begin
       l1_present_d = 1'b0;
       l1_unique_d  = 1'b0;
@@ -693,7 +689,6 @@ module tst_mshr_entry #(
       arr_valid_q  <= 1'b0;
       l1_present_q <= 1'b0;
       l1_unique_q  <= 1'b0;
-      l1_granted_q <= 1'b0;
       rec_fdest_q  <= '0;
       rec_store_q  <= 1'b0;
       in_flight_q  <= 1'b0;
@@ -724,7 +719,6 @@ module tst_mshr_entry #(
       arr_valid_q  <= arr_valid_d;
       l1_present_q <= l1_present_d;
       l1_unique_q  <= l1_unique_d;
-      l1_granted_q <= l1_granted_d;
       rec_fdest_q  <= rec_fdest_d;
       rec_store_q  <= rec_store_d;
       in_flight_q  <= in_flight_d;
@@ -792,12 +786,16 @@ module tst_mshr_entry #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_done_i |-> !l1_unique_q)
   else $error("tst_mshr_entry: answer while the L1 may hold the line unique");
   a_lost_not_unique :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) l1_lost |-> !l1_unique_q || probe_done_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l1_lost |-> !l1_unique_q || probe_wait_q || probe_done_i)
   else $error("tst_mshr_entry: L1 copy dropped while the L1 may hold the line unique");
   a_lost_after_answer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     l1_lost_i |-> phase_q != PHASE_IDLE && kind_q != REQ_COLLECT)
   else $error("tst_mshr_entry: L1 copy dropped in an entry that does not answer the L1");
+  a_lost_no_answer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) l1_lost_i |-> !rsp_done_i)
+  else $error("tst_mshr_entry: L1 copy dropped while an answer is on its way");
   a_alloc_when_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> free_o)
   else $error("tst_mshr_entry: allocation of a busy entry");

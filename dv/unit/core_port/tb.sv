@@ -365,6 +365,7 @@ module tb;
     longint unsigned freed;
     bit              unique_l1;
     bit              granted;
+    longint unsigned answered;
   } mshr_model_t;
 
   mshr_model_t mshr[Mshrs];
@@ -594,6 +595,10 @@ module tb;
   wb_record_t wb_records[$];
   bit wb_seen_line[line_addr_t];
   bit wb_drop_line[line_addr_t];
+  // First beat of each line's latest writeback, and whether a response of the
+  // line was on its way to the L1 then
+  longint unsigned wb_first_beat[line_addr_t];
+  bit wb_answered[line_addr_t];
 
   // Probes seen by the L1, answered in order
   typedef struct {
@@ -951,7 +956,9 @@ module tb;
       default: begin
         grant = GRANT_UNIQUE;
         if (entry.state.tokens != 16) fail("upgrade hit without all tokens");
-        has_data = !entry.state.l1_present;
+        // data whenever the L1 holds no copy, such as after a dropped writeback
+        // whose clear of the L1 bits has not landed yet
+        has_data = !entry.state.l1_present || l1_of(tag_upd_o.addr).state == L1_INVALID;
       end
     endcase
     if (tag_upd_o.state.l1_unique != (grant == GRANT_UNIQUE)) fail("hit wrote the wrong L1-unique");
@@ -1358,6 +1365,11 @@ module tb;
       wb_fire      = 1'b0;
     end
     if (wb_fire) begin
+      if (wb_beat == 0) begin
+        wb_first_beat[wb_addr] = cycle;
+        wb_answered[wb_addr] = owed_of(wb_addr) != 0 ||
+            (mshr_rsp_valid_i && mshr_rsp_addr_i == wb_addr);
+      end
       wb_beat++;
       if (wb_beat == 2) begin
         wb_active = 1'b0;
@@ -1412,6 +1424,7 @@ module tb;
     wb_crossed = 1'b0;
     wb_pending_l1[addr] = 1'b1;
     wb_drop_line.delete(addr);
+    wb_first_beat.delete(addr);
     line.state = L1_INVALID;
     line.dirty = 1'b0;
     l1[addr] = line;
@@ -1514,6 +1527,7 @@ module tb;
         mshr[m].probing = 1'b0;
         mshr[m].unique_l1 = alloc_o.state.l1_unique;
         mshr[m].granted = 1'b0;
+        mshr[m].answered = 0;
         // the L1 may hold the line unique, so the MSHR collects it before answering
         mshr[m].probe_first = alloc_o.data_in_array && alloc_o.state.l1_unique;
         if (mshr[m].probe_first) begin
@@ -1539,6 +1553,7 @@ module tb;
       if (mshr[m].beat == 0) begin
         owed[mshr[m].addr] = owed_of(mshr[m].addr) + 1;
         mshr[m].beat = 1;
+        mshr[m].answered = cycle;
       end else begin
         mshr[m].beat = 0;
         if (mshr[m].grants[mshr[m].sent] == GRANT_UNIQUE) mshr[m].unique_l1 = 1'b1;
@@ -1637,28 +1652,52 @@ module tb;
   endtask
 
   // A dropped writeback clears the L1 copy in the MSHR of its line, which
-  // writes it into the tags with its fill, modelled here. An answer to the L1
-  // after the MSHR's last probe keeps the copy.
+  // writes it into the tags with its fill, modelled here. The clear counts
+  // from the writeback's first beat until the L1's next response for the
+  // line, so it must reach the MSHR before the MSHR answers again, and not at
+  // all when a response was already on its way at that beat.
   int unsigned mshr_clears = 0;
+
+  function automatic bit mshr_probe_pending(line_addr_t addr);
+    for (int i = 0; i < prober_queue[PROBER_MSHR].size(); i++) begin
+      if (prober_queue[PROBER_MSHR][i].req.addr == addr) return 1'b1;
+    end
+    for (int i = 0; i < prober_wait[PROBER_MSHR].size(); i++) begin
+      if (prober_wait[PROBER_MSHR][i].req.addr == addr) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   task automatic mshr_lost_model();
     int way;
+    line_addr_t addr;
     for (int m = 0; m < Mshrs; m++) begin
       if (!mshr_lost_o[m]) continue;
       if (!mshr_view_i[m].valid || !mshr[m].valid || mshr[m].kind == ALLOC_COLLECT) begin
         fail($sformatf("L1 copy cleared in MSHR %0d, which answers no L1", m));
         continue;
       end
-      if (mshr[m].unique_l1) begin
-        fail($sformatf("L1 copy of line %h cleared while unique", mshr[m].addr));
+      addr = mshr[m].addr;
+      if (mshr[m].unique_l1 && !mshr_probe_pending(addr)) begin
+        fail($sformatf("L1 copy of line %h cleared while unique", addr));
+      end
+      if (!wb_first_beat.exists(addr)) begin
+        fail($sformatf("L1 copy of line %h cleared in MSHR %0d with no writeback", addr, m));
+      end else if (wb_answered[addr]) begin
+        fail($sformatf(
+             "L1 copy of line %h cleared although a response was on its way at its writeback", addr
+             ));
+      end else if (mshr[m].answered > wb_first_beat[addr] && mshr[m].answered < cycle) begin
+        fail($sformatf(
+             "L1 copy of line %h cleared in MSHR %0d after it answered the L1 again", addr, m));
       end
       mshr_clears++;
       // the model writes the L1 bits of its answers with the fill
       if (mshr[m].granted || mshr[m].installed) continue;
       way = int'(mshr[m].way);
-      if (tag_mem[set_of(mshr[m].addr)][way].addr == mshr[m].addr) begin
-        tag_mem[set_of(mshr[m].addr)][way].state.l1_present = 1'b0;
-        tag_mem[set_of(mshr[m].addr)][way].state.l1_unique  = 1'b0;
+      if (tag_mem[set_of(addr)][way].addr == addr) begin
+        tag_mem[set_of(addr)][way].state.l1_present = 1'b0;
+        tag_mem[set_of(addr)][way].state.l1_unique  = 1'b0;
       end
     end
   endtask
@@ -2820,6 +2859,197 @@ module tb;
     if (l1_of(a).state != L1_UNIQUE) fail("second read-unique not granted");
   endtask
 
+  // Two read-uniques of a line: the first hits and the L1 stores, the second
+  // misses and its MSHR invalidates the L1's copy first. The L1 has moved the
+  // line into its writeback buffer and answers from there, and its writeback
+  // is held back. Returns the MSHR.
+  task automatic crossed_by_mshr(line_addr_t a, int way);
+    line_data_t value;
+    int unsigned done_before;
+    int unsigned waited;
+    int unsigned allocs_before;
+    l1_line_t line;
+    install_line(a, way, make_state(16, 1'b1, 1'b0, 1'b0), golden_of(a));
+    allocs_before = allocs;
+    stall_probe = 100;
+    send_request(CORE_READ_UNIQUE, a);
+    send_request(CORE_READ_UNIQUE, a);
+    waited = 0;
+    while (l1_of(
+        a
+    ).state != L1_UNIQUE && waited < 200) begin
+      @(posedge clk_i);
+      waited++;
+    end
+    if (allocs != allocs_before + 1) fail("second read-unique did not go to an MSHR");
+    value = random_line();
+    line = l1_of(a);
+    line.data = value;
+    line.dirty = 1'b1;
+    l1[a] = line;
+    golden[a] = value;
+    wb_hold = 1'b1;
+    start_writeback(a);
+    done_before = probes_done;
+    stall_probe = 0;
+    waited = 0;
+    while (probes_done == done_before && waited < 200) begin
+      @(posedge clk_i);
+      waited++;
+    end
+    if (data_mem[set_of(a)][way] != value) fail("invalidate did not bring the dirty line");
+  endtask
+
+  task automatic wait_first_beat();
+    int unsigned waited;
+    waited = 0;
+    while (wb_active && wb_beat == 0 && waited < 200) begin
+      @(posedge clk_i);
+      waited++;
+    end
+    if (waited >= 200) fail("writeback's first beat never taken");
+  endtask
+
+  // The dropped writeback's first beat comes while a snoop holds the line,
+  // and the MSHR answers the L1 before the snoop has passed. The L1 copy
+  // counts as gone from the first beat, so the MSHR must learn of it before
+  // its answer and not afterwards, when it would take away the copy that
+  // answer gave.
+  task automatic test_wb_clear_before_answer();
+    line_addr_t a;
+    int m;
+    int unsigned waited;
+    rate_store = 0;
+    a = pool_line(7, 3);
+    crossed_by_mshr(a, 2);
+    m = mshr_of(a);
+    wait_cycles(6);
+    forced_busy[0][2] = '{valid: 1'b1, addr: a};
+    hold_rsp = 1'b1;
+    wb_hold = 1'b0;
+    waited = 0;
+    while (m >= 0 && mshr[m].answered == 0 && waited < 300) begin
+      @(posedge clk_i);
+      waited++;
+    end
+    if (m < 0 || mshr[m].answered == 0) fail("the MSHR did not answer");
+    wait_cycles(10);
+    forced_busy[0][2] = '0;
+    wait_cycles(20);
+    hold_rsp = 1'b0;
+    wait_quiet(500);
+    if (writebacks_dropped != 1) fail("writeback after the probe answer was not dropped");
+    if (mshr_clears != 1) fail("the MSHR was not told that the L1 holds no copy");
+    if (l1_of(a).state != L1_UNIQUE) fail("second read-unique not granted");
+  endtask
+
+  // The MSHR's answer is on its way to the L1, which holds it back, when the
+  // dropped writeback's first beat is taken. That answer is the L1's next
+  // response for the line, so nothing of the writeback may clear the L1 bits
+  // it grants, whether the MSHR is still there or has written its tags and
+  // left by the writeback's last step.
+  task automatic test_wb_clear_answer_on_way();
+    line_addr_t a;
+    int m;
+    int unsigned waited;
+    rate_store = 0;
+    for (int variant = 0; variant < 4; variant++) begin
+      a = pool_line(5, 2 + variant);
+      crossed_by_mshr(a, 1 + variant);
+      m = mshr_of(a);
+      hold_rsp = 1'b1;
+      waited = 0;
+      while (m >= 0 && mshr[m].answered == 0 && waited < 300) begin
+        @(posedge clk_i);
+        waited++;
+      end
+      if (m < 0 || mshr[m].answered == 0) fail("the MSHR did not answer");
+      wb_hold = 1'b0;
+      wait_first_beat();
+      wait_cycles(2 * variant);
+      hold_rsp = 1'b0;
+      wait_quiet(500);
+      if (writebacks_dropped != variant + 1) fail("writeback after the probe answer was not dropped");
+      if (l1_of(a).state != L1_UNIQUE) fail("second read-unique not granted");
+      if (find_l1_way(a) < 0 || !tag_mem[set_of(a)][find_l1_way(a)].state.l1_unique) begin
+        fail($sformatf("L1 bits of line %h cleared after the L1 was granted it", a));
+      end
+    end
+    if (mshr_clears != 0) fail("an MSHR was told the L1 holds no copy");
+  endtask
+
+  // The L1 holds a line shared and sends two upgrades. The first is granted
+  // unique and the L1 stores, the second waits for an MSHR. The L1 then moves
+  // the line into its writeback buffer and answers a snoop's downgrade from
+  // there, so the tags keep L1-present. The writeback is dropped, and its
+  // clear of the L1 bits waits behind an older writeback whose line a snoop
+  // holds. The second upgrade is answered after the dropped writeback's first
+  // beat, when the L1 holds no copy, so it must carry data although the clear
+  // has not landed.
+  task automatic test_wb_clear_upgrade();
+    line_addr_t a;
+    line_addr_t older;
+    line_data_t value;
+    int unsigned waited;
+    l1_line_t line;
+    rate_store = 0;
+    a = pool_line(3, 5);
+    older = pool_line(2, 5);
+    install_line(a, 2, make_state(16, 1'b1, 1'b1, 1'b0), golden_of(a));
+    give_l1(a, L1_SHARED, 1'b0, golden_of(a));
+    value = random_line();
+    install_line(older, 3, make_state(16, 1'b1, 1'b1, 1'b1), golden_of(older));
+    give_l1(older, L1_UNIQUE, 1'b1, value);
+    golden[older] = value;
+    wait_cycles(4);
+    stall_alloc = 100;
+    send_request(CORE_UPGRADE, a);
+    send_request(CORE_UPGRADE, a);
+    waited = 0;
+    while (l1_of(
+        a
+    ).state != L1_UNIQUE && waited < 200) begin
+      @(posedge clk_i);
+      waited++;
+    end
+    if (l1_of(a).state != L1_UNIQUE) fail("first upgrade not granted");
+    value = random_line();
+    line = l1_of(a);
+    line.data = value;
+    line.dirty = 1'b1;
+    l1[a] = line;
+    golden[a] = value;
+
+    // The older writeback, kept, with its last step held by a snoop
+    forced_busy[0][2] = '{valid: 1'b1, addr: older};
+    start_writeback(older);
+    waited = 0;
+    while (wb_active && waited < 200) begin
+      @(posedge clk_i);
+      waited++;
+    end
+
+    // The downgrade is answered from the writeback buffer, then the beats come
+    wb_hold = 1'b1;
+    start_writeback(a);
+    ask_probe(PROBER_SNOOP0, a, 2, PROBE_DOWNGRADE, 1'b0);
+    waited = 0;
+    while (l1_probes.size() == 0 && waited < 200) begin
+      @(posedge clk_i);
+      waited++;
+    end
+    wb_hold = 1'b0;
+    wait_first_beat();
+    stall_alloc = 0;
+    wait_cycles(60);
+    forced_busy[0][2] = '0;
+    wait_quiet(500);
+    if (l1_of(a).state != L1_UNIQUE || l1_of(a).data != value) begin
+      fail("second upgrade not granted with the stored line");
+    end
+    if (writebacks_dropped != 1 || writebacks_kept != 1) fail("expected one writeback kept, one dropped");
+  endtask
+
   // Beats that break the L1 rules: each raises ERR_L1_PROTOCOL once and is
   // taken. A broken writeback is discarded, a broken probe answer completes
   // its probe, and an answer with no probe waiting changes nothing.
@@ -3199,6 +3429,9 @@ module tb;
       "hit_after_wb": test_hit_after_wb();
       "wb_crossed_snoop": test_wb_crossed_snoop();
       "wb_crossed_mshr": test_wb_crossed_mshr();
+      "wb_clear_before_answer": test_wb_clear_before_answer();
+      "wb_clear_answer_on_way": test_wb_clear_answer_on_way();
+      "wb_clear_upgrade": test_wb_clear_upgrade();
       "probe_after_refill": test_probe_after_refill();
       "probe_after_hand_over": test_probe_after_hand_over();
       "probe_behind_queue": test_probe_behind_queue();
