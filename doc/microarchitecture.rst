@@ -540,14 +540,43 @@ L1-present bit, which is cleared only after the data is in the array.
 The writeback unit looks a writeback up from its first beat. It writes the
 line only while the L1 holds it unique by our account, which the MSHR of the
 line keeps while one holds it and the tags keep otherwise. Any other writeback
-crossed a probe answer. It is dropped, and the L1 bits of its line are cleared
-in that MSHR or in the tags. An MSHR ignores the clear once it has answered
-the L1 again. A request of the line that reaches stage 3 after the beats are
-in the array takes over the writeback's last step: a hit sets dirty with its
-own L1-bit write, and an allocation starts with dirty set and no L1 copy. The
-request port takes no request in the cycle after a writeback's last beat, so
-a hit right after a writeback finds its beats in the array and keeps its 8
-cycles.
+crossed a probe answer and is dropped. The L1 holds no copy from the first
+beat of a dropped writeback until it takes its next response for the line, so
+the clear of the L1 bits is placed between the responses as follows.
+
+* A response of the line that is on its way to the L1 at the first beat, in
+  the response path or offered by an MSHR, is the L1's next one. The
+  writeback then clears nothing. Such a writeback is always dropped, because
+  the L1 cannot have written back a grant it has not taken.
+* Otherwise an MSHR that holds the line at the first beat takes the clear in
+  the next cycle and decides no response in that cycle, so each of its later
+  answers finds the copy gone (an upgrade is answered with data). An MSHR
+  that left in the cycle of the first beat has written its tags by then, and
+  the clear goes to the tags instead.
+* Without an MSHR the clear lands in the tags at the entry's last step, if
+  they show the L1 bits. Until then the hit pipeline treats the line as not
+  held by the L1: an upgrade that reaches stage 2 is answered with data, and
+  a request that commits in stage 3 takes the step over.
+
+The first beat waits while a request of its line is in stage 3, so nothing of
+the line is answered or allocated in the cycle the writeback arrives, and the
+response path and the MSHR views cover everything decided before it. An MSHR
+keeps an L1 copy after a downgrade only if it counted one before, because an
+L1 that answers from its writeback buffer keeps none.
+
+A request of the line that reaches stage 3 after the beats are in the array
+takes over the writeback's last step: a hit sets dirty with its own L1-bit
+write, and an allocation starts with the writeback's dirty bit and, while the
+clear is still due, no L1 copy. The request port takes no request in the
+cycle after a writeback's last beat, so a hit right after a writeback finds
+its beats in the array and keeps its 8 cycles.
+
+For example, the L1 answers an MSHR's invalidate from its writeback buffer,
+and the MSHR's grant is in the response path, held by ``core_rsp_ready``,
+when the writeback's first beat comes. The writeback is dropped and clears
+nothing, and the L1 bits of the grant stay set. Had the grant been decided a
+cycle later, the MSHR would have taken the clear first and granted with the
+copy gone.
 
 A probe answer reaches its snoop engine before its data is in the array. The
 probe service gives a snoop engine its done pulse in the cycle after the
