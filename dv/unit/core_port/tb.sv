@@ -2726,6 +2726,80 @@ module tb;
       fail($sformatf("%0d writebacks completed, expected 7", writebacks_kept));
   endtask
 
+  // Two read-uniques of a line right after its writeback, while an older
+  // writeback waits behind a snoop and keeps its entry at the buffer's head.
+  // The first read hits and takes over the writeback's last step. The second
+  // was offered before the first's answer, so it misses, and its MSHR must
+  // count the L1's unique copy and collect it before answering.
+  task automatic test_unique_after_wb();
+    line_addr_t held;
+    line_addr_t a;
+    line_data_t value;
+    int unsigned waited;
+    int unsigned allocs_seen;
+    int unsigned probes_of_line;
+    rate_store = 0;
+    held = pool_line(5, 1);
+    a = pool_line(6, 3);
+    install_line(held, 1, make_state(16, 1'b1, 1'b1, 1'b1), golden_of(held));
+    give_l1(held, L1_UNIQUE, 1'b1, random_line());
+    golden[held] = l1_of(held).data;
+    value = random_line();
+    install_line(a, 2, make_state(16, 1'b1, 1'b1, 1'b1), golden_of(a));
+    give_l1(a, L1_UNIQUE, 1'b1, value);
+    golden[a] = value;
+
+    // The older writeback's tag write waits while the snoop holds its line
+    forced_busy[line_ring(CFG, held)][2] = '{valid: 1'b1, addr: held};
+    start_writeback(held);
+    waited = 0;
+    while (wb_active && waited < 100) begin
+      @(posedge clk_i);
+      waited++;
+    end
+    wait_cycles(6);
+    start_writeback(a);
+    waited = 0;
+    while (wb_active && waited < 100) begin
+      @(posedge clk_i);
+      waited++;
+    end
+    send_request(CORE_READ_UNIQUE, a);
+    send_request(CORE_READ_UNIQUE, a);
+
+    // The second request's allocation, and the MSHR's probe of the line
+    allocs_seen = 0;
+    probes_of_line = 0;
+    waited = 0;
+    while (responses < 2 && waited < 300) begin
+      @(negedge clk_i);
+      waited++;
+      if (alloc_valid_o && alloc_ready_i && alloc_o.addr == a) begin
+        allocs_seen++;
+        if (!alloc_o.state.l1_present || !alloc_o.state.l1_unique) begin
+          fail("allocation after a unique grant does not count the L1's unique copy");
+        end
+      end
+      if (probe_valid_o && probe_ready_i && probe_o.addr == a &&
+          probe_o.kind == PROBE_INVALIDATE) begin
+        probes_of_line++;
+      end
+    end
+    forced_busy[line_ring(CFG, held)][2] = '0;
+    wait_quiet(600);
+    if (hits != 1 || allocs_seen != 1) begin
+      fail($sformatf("%0d hits and %0d allocations of the line, expected 1 and 1", hits,
+                     allocs_seen));
+    end
+    if (probes_of_line != 1) begin
+      fail($sformatf("%0d invalidations of the line before the second answer, expected 1",
+                     probes_of_line));
+    end
+    if (writebacks_kept != 2) begin
+      fail($sformatf("%0d writebacks completed, expected 2", writebacks_kept));
+    end
+  endtask
+
   // The L1 moves its modified line into the writeback buffer and answers a
   // snoop's downgrade from there. The writeback that follows the answer is
   // dropped, and the line counts as not held by the L1 from then on.
@@ -3197,6 +3271,7 @@ module tb;
       "wb_order": test_wb_order();
       "wb_after_collect": test_wb_after_collect();
       "hit_after_wb": test_hit_after_wb();
+      "unique_after_wb": test_unique_after_wb();
       "wb_crossed_snoop": test_wb_crossed_snoop();
       "wb_crossed_mshr": test_wb_crossed_mshr();
       "probe_after_refill": test_probe_after_refill();
