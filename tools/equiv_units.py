@@ -158,8 +158,10 @@ def main():
             # The candidate is the top alone, its units boxes of the reference
             text = "".join(top_lines)
             for module in set(instances.values()):
-                text = re.sub(rf"^(\s*){re.escape(module)}(\s)", rf"\g<1>{variant_free(module)}\g<2>", text,
-                              flags=re.MULTILINE)
+                # A function, because an escaped name such as \tst_ring_stop would be read as a tab
+                box = variant_free(module)
+                text = re.sub(rf"^(\s*){re.escape(module)}(\s)", lambda match: match.group(1) + box + match.group(2),
+                              text, flags=re.MULTILINE)
             (part_dir / "in" / "netlist.v").write_text(text)
         else:
             link_inputs(netlist, part_dir / "in" / "netlist.v")
