@@ -25,11 +25,13 @@ TOOL_VERSIONS := poppy --version; gatesyn --version; laypnr -version; eqcheck --
 
 # Place and route: the stock flow with the router standing in for OpenROAD.
 # Run from the layout's own folder, which the flow takes as WORK_HOME. The
-# hook before the clock tree has the SDC's virtual port clock follow the tree,
-# and kept modules keep their ports through repair, for the proof unit by unit.
+# hook before the clock tree has the SDC's virtual port clock follow the tree.
+# The hook after the netlist is read stores -keep_module_ports in the design,
+# so that kept modules keep their ports through repair, for the proof unit by
+# unit. PNR_KEEP_MODULES=1 on the flow's command line does not set it.
 PNR_ROUTER := /usr/local/bin/laypnr
 pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1) OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(2) \
-  PRE_CTS_TCL=$(CURDIR)/tools/port_clock.tcl PNR_KEEP_MODULES=1
+  PRE_CTS_TCL=$(CURDIR)/tools/port_clock.tcl POST_SYNTH_TCL=$(CURDIR)/tools/keep_module_ports.tcl
 
 # Equivalence of a netlist to its RTL: a flat reference of the RTL, then the
 # job of tools/eqcheck.yaml. The checker refuses inputs in its own folder and
