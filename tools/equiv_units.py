@@ -52,6 +52,11 @@ def variant_free(name):
     return re.sub(r"\$\d+$", "", name)
 
 
+def checker_verdict(log):
+    lines = [line for line in log.read_text(errors="replace").splitlines() if "Verdict:" in line]
+    return lines[-1].split("Verdict:", 1)[1].strip()[:400] if lines else f"no verdict in {log}"
+
+
 def run(command, log, cwd=None):
     with open(log, "w") as out:
         return subprocess.run(command, stdout=out, stderr=subprocess.STDOUT, cwd=cwd).returncode
@@ -174,6 +179,8 @@ def main():
         verdict = {0: "equivalent", 1: "not equivalent", 2: "no answer"}.get(status, f"exit {status}")
         results.append((name, netlist_module, verdict, seconds))
         print(f"{name}: {verdict} ({seconds:.0f} s)", flush=True)
+        if status != 0:
+            print(f"  {checker_verdict(part_dir / 'run.log')}", flush=True)
 
     lines = ["| part | module | result | wall (s) |", "| ---- | ------ | ------ | -------- |"]
     lines += [f"| {name} | {module} | {verdict} | {seconds:.0f} |" for name, module, verdict, seconds in results]
