@@ -10,6 +10,8 @@ import sys
 import time
 from pathlib import Path
 
+import netlist_pins
+
 # The routed netlist puts the first connection on the instance line
 INSTANCE_RE = re.compile(r"^\s*(\S+)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(")
 
@@ -77,16 +79,21 @@ def link_or_copy(source, target):
         shutil.copy2(source, target)
 
 
-def write_job(template, part_dir, ref_top, netlist_top, libs, threads, budget):
-    boxes = part_dir / "in" / "ref.v.boxes"
+def write_job(template, part_dir, ref_top, netlist_top, libs, threads, budget, ref_extra=(), netlist_extra=()):
+    boxes = ["in/ref.v.boxes"] if (part_dir / "in" / "ref.v.boxes").is_file() else []
     text = Path(template).read_text()
     text = text.replace("@REF_TOP@", ref_top).replace("@NETLIST_TOP@", netlist_top)
     text = text.replace("@LIBS@", ", ".join(f"'{lib}'" for lib in libs))
     text = text.replace("@THREADS@", str(threads)).replace("@BUDGET@", str(budget))
-    if not boxes.is_file():
-        text = text.replace("['in/ref.v', 'in/ref.v.boxes']", "'in/ref.v'")
-        text = text.replace("['in/netlist.v', 'in/ref.v.boxes']", "'in/netlist.v'")
+    for design, extra in (("in/ref.v", ref_extra), ("in/netlist.v", netlist_extra)):
+        paths = [design, *extra, *boxes]
+        listed = f"'{design}'" if len(paths) == 1 else "[" + ", ".join(f"'{path}'" for path in paths) + "]"
+        text = text.replace(f"['{design}', 'in/ref.v.boxes']", listed)
     (part_dir / "job.yaml").write_text(text)
+
+
+def bit_list(pins):
+    return ", ".join(f"{pin}[{','.join('-' if bit is None else str(bit) for bit in bits)}]" for pin, bits in pins.items())
 
 
 def main():
@@ -123,7 +130,7 @@ def main():
         options = ["--top", ref_top]
         for parameter in filter(None, parameters.split(",")):
             options += ["-G", parameter]
-        parts.append((name, netlist_module, ref_top, options, files))
+        parts.append((name, instance, netlist_module, ref_top, options, files))
     named = {name for name, *_ in parts}
     missing = set(instances) - {spec.partition("=")[2].partition(":")[0] for spec in args.part}
     if missing:
@@ -143,10 +150,33 @@ def main():
         sys.exit(f"elaboration failed, see {args.out / 'elab.log'}")
     boxes = sorted({variant_free(module).lstrip("\\") for module in instances.values()})
     glue = ["--top", args.top] + [word for box in boxes for word in ("--blackbox", box)]
-    parts.append(("top", args.top, args.top, glue, [str(elaborated.resolve())]))
+    parts.append(("top", None, args.top, args.top, glue, [str(elaborated.resolve())]))
+
+    # Pins that the netlist leaves unread: outputs of a unit that nothing in the
+    # top reads, and inputs that nothing in the unit reads. The layout removes
+    # their drivers as dead logic, so the unit's job leaves those outputs out
+    # (they read 0 on both sides) and the glue's job those box inputs. Both
+    # are sound: the top never sees the one, and the unit's own proof shows
+    # that its compared outputs do not depend on the other.
+    candidate_modules = netlist_pins.modules(netlist)
+    unread_outputs, unread_inputs = netlist_pins.unread_pins(
+        candidate_modules, args.top, {plain: module.lstrip("\\") for plain, module in instances.items()},
+        plain_name)
+    with open(args.out / "unread_pins.txt", "w") as listing:
+        for instance in sorted(instances):
+            listing.write(f"{instance} outputs unread by the top: {bit_list(unread_outputs.get(instance, {})) or 'none'}\n")
+            listing.write(f"{instance} inputs unread by the unit: {bit_list(unread_inputs.get(instance, {})) or 'none'}\n")
+    box_inputs = {}
+    for instance, module in instances.items():
+        box = variant_free(module).lstrip("\\")
+        unread = {pin: set(bits) for pin, bits in unread_inputs.get(instance, {}).items()}
+        if box in box_inputs:
+            # A box that stands for several instances leaves out only what none of them reads
+            unread = {pin: bits & box_inputs[box].get(pin, set()) for pin, bits in unread.items()}
+        box_inputs[box] = {pin: bits for pin, bits in unread.items() if bits}
 
     results = []
-    for name, netlist_module, ref_top, options, sources in parts:
+    for name, instance, netlist_module, ref_top, options, sources in parts:
         if args.only and name not in args.only:
             continue
         part_dir = args.out / name
@@ -159,7 +189,22 @@ def main():
         if run(command, part_dir / "ref.log") != 0:
             results.append((name, netlist_module, "reference failed", 0))
             continue
+        ref_top_checked, netlist_top_checked = ref_top, netlist_module.lstrip("\\")
+        ref_extra, netlist_extra = (), ()
         if name == "top":
+            box_file = part_dir / "in" / "ref.v.boxes"
+            box_text = box_file.read_text()
+            for box, dropped in box_inputs.items():
+                if not dropped:
+                    continue
+                declaration = re.search(rf"\(\*\s*blackbox\s*\*\)\s*module\s+{re.escape(box)}\s*\(.*?endmodule\n?",
+                                        box_text, re.S)
+                if not declaration:
+                    sys.exit(f"no box {box} in {box_file}")
+                ports = netlist_pins.port_ranges(declaration.group(0).split("*)", 1)[1])
+                wrapper = netlist_pins.box_wrapper(box, ports, {pin: sorted(bits) for pin, bits in dropped.items()})
+                box_text = box_text[:declaration.start()] + wrapper + box_text[declaration.end():]
+            box_file.write_text(box_text)
             # The candidate is the top alone, its units boxes of the reference
             text = "".join(top_lines)
             for module in set(instances.values()):
@@ -170,9 +215,20 @@ def main():
             (part_dir / "in" / "netlist.v").write_text(text)
         else:
             link_inputs(netlist, part_dir / "in" / "netlist.v")
+            dropped = unread_outputs.get(instance, {})
+            if dropped:
+                ports = netlist_pins.port_ranges(candidate_modules[netlist_module.lstrip("\\")])
+                wrapper = f"{ref_top}__seen"
+                (part_dir / "in" / "seen_ref.v").write_text(
+                    netlist_pins.seen_wrapper(wrapper, ref_top, ports, dropped))
+                (part_dir / "in" / "seen_netlist.v").write_text(
+                    netlist_pins.seen_wrapper(wrapper, netlist_module.lstrip("\\"), ports, dropped))
+                ref_top_checked = netlist_top_checked = wrapper
+                ref_extra, netlist_extra = ["in/seen_ref.v"], ["in/seen_netlist.v"]
         if args.stages:
             link_inputs(args.stages.resolve(), part_dir / "in" / "stages")
-        write_job(args.job, part_dir, ref_top, netlist_module.lstrip("\\"), args.lib, args.threads, args.budget)
+        write_job(args.job, part_dir, ref_top_checked, netlist_top_checked, args.lib, args.threads, args.budget,
+                  ref_extra, netlist_extra)
         start = time.monotonic()
         status = run(["eqcheck", "--config", "job.yaml"], part_dir / "run.log", cwd=part_dir)
         seconds = time.monotonic() - start
