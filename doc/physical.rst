@@ -23,8 +23,9 @@ the data array, the MSHR file, the core port, the eviction unit and the
 register block. The glue between them (the reset synchronizer, the error and
 event gathering) stays in the top module. Both netlists below were
 synthesized from this version's RTL under the port budgets of section
-Constraints. Attempt 3 of section Results ran on the kept-unit netlist
-below, attempts 1 and 2 on an older one of 394,893 cells.
+Constraints. Attempt 4 of section Results ran on the kept-unit netlist
+below, attempt 3 on an older one of 412,461 cells and attempts 1 and 2 on
+one of 394,893 cells.
 
 .. list-table::
    :header-rows: 1
@@ -35,15 +36,15 @@ below, attempts 1 and 2 on an older one of 394,893 cells.
      - area (um2)
      - slack by synthesis's layout estimate
    * - flat, ``make synth``
-     - 399,233
+     - 398,902
      - 64,252
-     - 159,980
-     - +58 ps
+     - 160,062
+     - +19 ps
    * - units kept, ``make pnr``
-     - 412,461
+     - 410,093
      - 63,736
-     - 161,058
-     - +34 ps
+     - 160,786
+     - +7 ps
 
 The 16-set build (``BuildSmall``: two rings, the exclusive grant, 16 sets,
 16 MSHRs, 282,641 cells with its tag arrays in flops) stays as
@@ -233,8 +234,8 @@ easy. Three paths are not plain flop outputs.
 * ``core_req_ready_o`` depends on the address of ``core_req_i`` through the
   merge limit, which compares it with the lines of the MSHRs
   (``tst_core_merge_limit``). That path has 600 ps of input delay and
-  1,340 ps of output delay around it and 88 ps to spare in synthesis.
-  ``core_wb_ready_o`` likewise depends on ``core_wb_i`` and has 389 ps.
+  1,340 ps of output delay around it and 84 ps to spare in synthesis.
+  ``core_wb_ready_o`` likewise depends on ``core_wb_i`` and has 131 ps.
 
 Synthesis
 ---------
@@ -258,19 +259,21 @@ slower one, which it does when the estimate misses by more than 15%. A
 smaller miss is printed as ``missed`` and the target still succeeds, so that
 the layout targets can go on.
 
-Measured by ``make synth`` on this version with ``SYNTH_THREADS=2`` and the
-port budgets of section Constraints, as printed:
+Measured by ``make synth SYNTH_THREADS=4`` on this version with the port
+budgets of section Constraints, in 2 minutes 17 seconds of wall time and
+2.8 GB, as printed:
 
 .. code-block:: text
 
-   estimate slack 58 ps at 3000 ps, met (the layout estimate, the synthesis figure)
-   estimate latest path g_ring[0].g_present.u_snoop_engine.u_pipe.s1_addr[24]$_DFF_PN0_/QN to u_mshr_file.g_entry[0].u_entry.view_q[3]$_DFF_PN0_/D, depth 70 cells, slack 57.6 ps, paths in build/synth/estimate.txt
-   ideal-clock slack -572.3 ps, total -4643 ns, timed before repair
-   cells 399233, registers 64252, area 159980.4 um2
+   estimate slack 19 ps at 3000 ps, met (the layout estimate, the synthesis figure)
+   estimate latest path g_ring[1].g_present.u_snoop_engine.u_pipe.s1_addr[21]$_DFF_PN0_/QN to u_mshr_file.g_entry[1].u_entry.view_q[3]$_DFF_PN0_/D, depth 67 cells, slack 19.4 ps, paths in build/synth/estimate.txt
+   ideal-clock slack -471.2 ps, total -4445 ns, timed before repair
+   cells 398902, registers 64252, area 160061.7 um2
 
-The RTL before this version's repairs gave +14 ps (389,933 cells) under the
-same budgets, and +27 ps (389,752 cells) under the old budgets of a third of
-the cycle at every port, both on paths of the same kind.
+The RTL of the version before gave +58 ps (399,233 cells) under the same
+budgets, on a path of the same kind. The synthesis that ``make pnr`` runs
+with the units kept gave +7 ps, on a path from an MSHR entry's
+``head_q[1]`` into the ``ce_in`` pin of a data macro, 77 cells deep.
 
 Deep paths
 ----------
@@ -290,36 +293,36 @@ the estimate leaves to layout.
      - slack (ps)
      - depth (cells)
      - from, to
-   * - snoop engine of ring 0
+   * - snoop engine of ring 1
      - MSHR file
-     - 57.6
-     - 70
-     - ``u_pipe.s1_addr[24]``, ``g_entry[0].u_entry.view_q[3]``
+     - 19.4
+     - 67
+     - ``u_pipe.s1_addr[21]``, ``g_entry[1].u_entry.view_q[3]``
    * - L1 request input
      - L1 request ready output
-     - 59.4
-     - 10
-     - ``core_req_i[17]``, ``core_req_ready_o``
+     - 84.0
+     - 11
+     - ``core_req_i[0]``, ``core_req_ready_o``
+   * - ring request input
+     - ring stop of ring 0
+     - 127.1
+     - 41
+     - ``ring_req_i[3]``, ``tok_q[7]``
    * - ring stop of ring 0
      - ring data output
-     - 121.5
+     - 128.9
      - 6
-     - ``data_late_q``, ``ring_data_o[164]``
-   * - ring request input
-     - MSHR file
-     - 128.0
-     - 30
-     - ``ring_req_i[2]``, ``g_entry[11].u_entry.busy_match_q``
-   * - ring request input
-     - ring stop of ring 1
-     - 132.8
-     - 40
-     - ``ring_req_i[46]``, ``tok_q[4]``
+     - ``data_late_q``, ``ring_data_o[48]``
    * - L1 writeback input
      - L1 writeback ready output
-     - 157.3
-     - 49
-     - ``core_wb_i[258]``, ``core_wb_ready_o``
+     - 131.4
+     - 10
+     - ``core_wb_i[281]``, ``core_wb_ready_o``
+   * - ring request input
+     - MSHR file
+     - 146.7
+     - 31
+     - ``ring_req_i[3]``, ``g_entry[0].u_entry.busy_match_q``
 
 All four register-to-register paths of the report run from the snoop
 engine's stage-1 address into MSHR entry view registers, and all four
@@ -496,9 +499,34 @@ extracted layout, as ``syn/pnr_report.py`` checks them.
 Full size
 ~~~~~~~~~
 
-The full size has not been laid out cleanly in three attempts.
+The full size has not been laid out cleanly in four attempts.
 
-Attempt 3 ran ``make pnr PNR_CORES=6`` on this version's RTL, with the port
+Attempt 4 ran ``make pnr PNR_CORES=4 SYNTH_THREADS=2`` on this version's RTL,
+with the hook that keeps the units' ports (section Equivalence) and
+otherwise the settings of attempt 3, on the kept-unit netlist of 410,093
+cells. The machine was shared with simulations and Verilator builds that
+held 10 to 15 GB. The kernel's out-of-memory killer ended global placement
+after 25 minutes in that step, at 8.0 GB, when all jobs together held
+23.7 of its 24.1 GB. The flow was then run on from the last finished
+step with the flow's make and ``-o`` (section Running it), and global
+placement took 10 minutes 35 seconds at a peak of 8.2 GB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - attempt 4
+   * - floorplan
+     - core 405,405 um2 at 40%, 1,759 dead cells removed, 38,854 ``TIEHI``
+       and 1,502 ``TIELO`` cells, 1,569 buffers from the setup repair
+   * - clock tree at ``WC``
+     - latency 757 to 794 ps, skew 37 ps
+   * - setup at ``WC`` after the tree's repair
+     - -681 ps, total -5,844 ns, 13,928 endpoints
+   * - later steps
+     - not reached when this was written
+
+Attempt 3 ran ``make pnr PNR_CORES=6`` on the RTL of the version before, with the port
 budgets, the timing modes per corner, the macro fence and the floorplan's
 setup repair described above, on the kept-unit netlist of 412,461 cells. It
 took 30 minutes of wall time at a load of about 10 on 8 cores, with a peak of
@@ -867,37 +895,66 @@ synthesis stages as hints, and treats an x of the reference as free to take
 either value, because synthesis was free to choose it. Only exit 0 of every
 job is a pass. While the layout ran, each job had 2 threads and an hour.
 
-The routed netlist of attempt 3 (section Results) was checked by
-``make equiv`` with ``EQUIV_PARTS`` naming the parts, the snoop engines with
-``EQUIV_BUDGET=1800``. No part is proved. Every unit job was rejected in
-seconds (exit 3) because the unit's module in the routed netlist no longer
-drives some of its own outputs: the layout's repair placed buffers for those
-nets in the top, and the module's port is left without a source (for
-example ``apb_prdata_o[25]`` of the register block, now driven by a hold
-buffer in the top). The glue job was rejected as well, because the script
-mangled the escaped name of one ring stop variant. The routed top still
-passes ``make gates``, so the connections are whole, but the unit-by-unit
-proof needs the layout to leave the kept modules' port drivers inside them.
+Two things of the layout change the units' boundaries, and ``make equiv``
+allows for both.
+
+* Repair may place a buffer for a unit's output in the top and leave the
+  unit's port without a source. Attempt 3 did that to ``apb_prdata_o[25]``
+  of the register block, among others, and every unit job was refused
+  (exit 3). The router keeps buffers, clock trees and ties on one side of a
+  kept module's port when the design holds that setting, which a hook in
+  ``tools/`` stores before the floorplan (``tools/README.rst``). The flow
+  variable used before had no effect.
+* The floorplan step removes dead logic across the modules. It drops the
+  drivers of unit outputs that the top never reads (521 bits of each ring
+  stop's ``take_tok_o``, for example) and the top's drivers of unit inputs
+  that the unit never reads (bits 9 to 33 of the tag array's
+  ``core_rd_addr_i``), and the checker refuses such an undriven pin. The
+  script lists these pins in ``unread_pins.txt`` and leaves them out. A
+  unit's job compares a wrapper of the unit in which the unread outputs
+  read 0, the same on both sides, and the glue's job wraps each box so that
+  the inputs that its units never read reach it as 0. The unit's own proof
+  shows that its compared outputs do not depend on those inputs, so the
+  parts still add up to a proof of the whole netlist.
+
+To see that the wrappers hide nothing else, two faults were put by hand into
+the jobs of the floorplan's netlist below. Two glue nets that the eviction
+unit reads, swapped in the candidate, gave exit 1, and so did an inverter
+added on ``probe_valid_o`` of the eviction unit, which the top reads.
+
+The results on this version, each job with 2 threads:
 
 .. list-table::
    :header-rows: 1
 
-   * - part
-     - result on the routed netlist of attempt 3
-   * - register block, data array, tag array, core port, eviction unit,
-       MSHR file, both ring stops, both snoop engines
-     - rejected, exit 3: an output of the unit's module has no source
-   * - glue of the top
-     - rejected, exit 3: a ring stop variant's escaped module name was not
-       found
-
-The synthesized netlist with the units kept of the version before this
-one's repairs was proved part by part (``make equiv
-EQUIV_NETLIST=build/pnr/synth/tst_l2c.v``): the glue, the register block,
-the data and tag arrays, the core port, the eviction unit, the MSHR file and
-both ring stops were equivalent (exit 0), snoop engine 0 gave no answer in
-its hour on 2 threads (exit 2), and the run of snoop engine 1 was ended
-unfinished. That check was not repeated on this version.
+   * - netlist
+     - parts
+     - result
+   * - synthesized with the units kept (``make equiv
+       EQUIV_NETLIST=build/pnr/synth/tst_l2c.v``)
+     - glue, register block, data array, tag array, core port, eviction
+       unit, MSHR file, both ring stops
+     - equivalent, in 3, 11, 84, 100, 40, 15, 484, 36 and 41 s
+   * - the same
+     - snoop engine 0
+     - no answer: stopped by hand after 1,020 s of search, to give the
+       layout its memory
+   * - the same
+     - snoop engine 1
+     - not run
+   * - placed and resized in attempt 4 (``3_4_place_resized.odb`` written
+       as Verilog)
+     - glue, register block, data array, tag array, core port, eviction
+       unit, MSHR file, both ring stops
+     - equivalent, in 9, 12, 94, 111, 47, 27, 708, 27 and 44 s (18 min 48 s
+       for the whole call, 1.3 GB)
+   * - floorplan of attempt 4 (``2_1_floorplan.odb`` written as Verilog),
+       1 thread
+     - glue, register block, eviction unit, ring stop of ring 0
+     - equivalent
+   * - the same, before the unread pins were left out
+     - eviction unit, both ring stops, glue
+     - refused, exit 3: an unread pin has no source
 
 The earlier checks of smaller netlists still stand:
 
