@@ -509,7 +509,8 @@ held 10 to 15 GB. The kernel's out-of-memory killer ended global placement
 after 25 minutes in that step, at 8.0 GB, when all jobs together held
 23.7 of its 24.1 GB. The flow was then run on from the last finished
 step with the flow's make and ``-o`` (section Running it), and global
-placement took 10 minutes 35 seconds at a peak of 8.2 GB.
+placement took 10 minutes 35 seconds at a peak of 8.2 GB. The clock tree
+step, with its repairs, took 43 minutes at a peak of 11.0 GB.
 
 .. list-table::
    :header-rows: 1
@@ -522,9 +523,17 @@ placement took 10 minutes 35 seconds at a peak of 8.2 GB.
    * - clock tree at ``WC``
      - latency 757 to 794 ps, skew 37 ps
    * - setup at ``WC`` after the tree's repair
-     - -681 ps, total -5,844 ns, 13,928 endpoints
-   * - later steps
-     - not reached when this was written
+     - -545 ps, total -4,558 ns, 13,996 endpoints, the worst into a data
+       macro
+   * - hold after the tree's repair
+     - met (+1.2 ps), with 96,838 hold buffers, 4,359 of them from
+       ``syn/hold_repair.tcl``
+   * - global routing overflow
+     - 2,498 tracks after its congestion passes
+   * - setup at ``WC`` after global route and repair
+     - not finished: -625 ps, total -5,610 ns, in the repair's fourth pass
+   * - detailed routing, final report
+     - not reached
 
 Attempt 3 ran ``make pnr PNR_CORES=6`` on the RTL of the version before, with the port
 budgets, the timing modes per corner, the macro fence and the floorplan's
@@ -942,6 +951,10 @@ The results on this version, each job with 2 threads:
    * - the same
      - snoop engine 1
      - not run
+   * - after the clock tree and hold repair of attempt 4 (``4_cts.odb``
+       written as Verilog)
+     - glue, register block, core port, eviction unit, both ring stops
+     - equivalent, in 3, 9, 32, 12, 12 and 14 s
    * - placed and resized in attempt 4 (``3_4_place_resized.odb`` written
        as Verilog)
      - glue, register block, data array, tag array, core port, eviction
@@ -1012,19 +1025,22 @@ Measured by ``make gates`` on this version's netlists, seed 1:
      - cycles checked after reset
      - control outputs unknown
      - wall time
-   * - ``make synth``, flat (399,233 cells)
+   * - ``make synth``, flat (398,902 cells)
      - ``read_miss``
      - TEST PASSED
      - 890
      - none
-     - 3 s
-   * - routed full size of attempt 3, ``GATE_NETLIST`` naming its
-       ``6_final.v``
+     - 26 s
+   * - attempt 4 after the clock tree and hold repair, ``4_cts.odb``
+       written as Verilog
      - ``read_miss``
      - TEST PASSED
      - 890
      - none
-     - 43 s
+     - 18 s
+
+The routed netlist of attempt 3, from the RTL of the version before, passed
+the same test in 43 s.
 
 The earlier version's netlist (376,597 cells) also passed ``hit_latency``
 with 8 cycles on all three hits and 1,068 cycles checked; that test was not
