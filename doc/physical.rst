@@ -953,8 +953,10 @@ The results on this version, each job with 2 threads:
      - not run
    * - after the clock tree and hold repair of attempt 4 (``4_cts.odb``
        written as Verilog)
-     - glue, register block, core port, eviction unit, both ring stops
-     - equivalent, in 3, 9, 32, 12, 12 and 14 s
+     - glue, register block, data array, tag array, core port, eviction
+       unit, both ring stops
+     - equivalent, in 3, 9, 67, 101, 32, 12, 12 and 14 s (MSHR file and
+       snoop engines not finished)
    * - placed and resized in attempt 4 (``3_4_place_resized.odb`` written
        as Verilog)
      - glue, register block, data array, tag array, core port, eviction
