@@ -700,3 +700,51 @@ Rows marked open are listed in the README's known issues.
      - Each corner is timed in a mode of its own, so the port clock takes
        that corner's tree latency.
      - ``make pnr-unit UNIT=ring``, ``make pnr``
+   * - F47
+     - A data message with P decided while the L1 still held the line written
+       left clean when the L1's writeback landed before the message's own
+       probe reached the L1. The writeback's tag write waited for probes that
+       the core port had been offered, but not for one still in the outbound
+       queue behind other lines' probes, so the probe found no copy and the
+       message kept the dirty bit of its decision. Memory then kept the old
+       line.
+     - serious
+     - The core port reports every kept writeback's tag write and every
+       stage-3 request that takes that step over. The snoop engine of the
+       line's ring marks the queued messages with P of the line dirty a cycle
+       later, and a message of the line that leaves in that cycle takes the
+       dirty bit directly.
+     - ``four_agents/dirty_prio_after_writeback`` in
+       ``four_agents_one_ring_no_exclusive`` and ``full_ring``,
+       ``dv/unit/snoop_engine`` ``wb_race``
+   * - F48
+     - A dropped writeback cleared the L1 bits at its last step, which waits
+       while a snoop, a probe, the evict unit or a stage-3 request has the
+       line. The clear could land after the L1 had been answered again. An
+       MSHR took it after a downgrade that followed its next answer, and
+       without an MSHR it overwrote the tag write of that answer. Tokens then
+       left without the probe that the L1's new copy needed, a reader got
+       data older than the L1's store, and a later writeback that had to be
+       written was dropped.
+     - serious
+     - The first beat decides the clear. A response of the line already on
+       its way to the L1 makes it void. An MSHR of the line takes it in the
+       next cycle and answers nothing in that cycle. Otherwise the tags take
+       it at the last step, and until then the hit pipeline answers an
+       upgrade of the line with data and an allocation that takes the step
+       over starts without an L1 copy.
+     - ``four_agents/wb_clear_recorded_read``, ``wb_clear_shared_upgrade``
+       and ``wb_clear_late_read`` in ``four_agents_one_ring_no_exclusive``,
+       ``dv/unit/core_port`` ``wb_clear_before_answer``,
+       ``wb_clear_answer_on_way`` and ``wb_clear_upgrade``, ``random_wb``
+   * - F49
+     - A request offered before a unique hit of its line, which had taken
+       over a writeback's last step, missed and allocated an MSHR with no L1
+       copy, because the finished writeback still offered its step. The MSHR
+       granted unique with the line from before the L1's store and sent no
+       ``PROBE_INVALIDATE``.
+     - serious
+     - An allocation drops the L1 bits only while the writeback's clear is
+       still due (F48).
+     - ``dv/unit/core_port`` ``unique_after_wb``,
+       ``four_agents/random_wb_102`` in ``four_agents_one_ring_no_exclusive``

@@ -356,9 +356,22 @@ Checks in every test
        beats are not interleaved, ``last`` marks exactly the final beat, a
        dataless grant answers only an upgrade of a line the L1 still holds,
        read-unique and upgrade are granted unique, read-shared is granted
-       unique only with the exclusive grant built in. No probe appears for a
-       line whose response is open.
+       unique only with the exclusive grant built in, and an upgrade is
+       answered with data only when the L1 holds no copy. No probe appears
+       for a line whose response is open.
      - L1 model
+   * - An agent's L1 ports bound what its L1 may hold. No token of a line
+       leaves while the L1 may hold it unique, and no last token while it may
+       hold a copy, unless a probe answer came in between. A request offered
+       before a unique grant of its line is answered only after a probe. An
+       upgrade carries data exactly when the line counts as not held by the
+       L1 (interface chapter, L1 requests and Writebacks). Every data message
+       an agent sends carries the latest store, and one with P is dirty
+       whenever memory holds other data.
+     - coherence checker (``tst_tb_coherence``), one per agent
+   * - No L1 holds a copy of a line while its agent holds no token of it, or
+       while another stop holds all 16.
+     - L1 copy checker of ``tst_tb_tests_wb_clear.svh``
    * - While reset is asserted every ready output and ``apb_pready_o`` is low
        and every ring output is invalid. In the first cycle after release
        ``core_req_ready_o``, ``core_wb_ready_o`` and ``apb_pready_o`` are
@@ -877,6 +890,55 @@ Four agents (``dv/top/four_agents``)
      - Every read is a hit with its first beat exactly 8 cycles after
        acceptance (interface chapter, L1 requests), and the read was offered
        at the intended offset.
+   * - ``dirty_prio_after_writeback``
+     - Stop 1 stores a line from memory and five more lines, all kept written
+       in its L1. Stop 3 writes the five lines while stop 1's L1 holds
+       ``probe_ready`` low for 40 cycles after each probe, so the probe
+       service fills, and stop 4 then writes the first line. Stop 1's L1
+       writes that line back 0 to 40 cycles after stop 4's store is issued,
+       one round per delay. In ``four_agents_one_ring_no_exclusive`` and in
+       ``full_ring`` (holder 1, writers 13 and 14, home 7, every sixth
+       delay). ``+wb_delay`` runs one round.
+     - No agent sends a data message with P clean while a store has not yet
+       reached memory (protocol chapter, Line state), the line then goes home
+       and a load from memory sees the latest store. Every round builds the
+       case, and at least one lands the writeback between the GETM's pass and
+       its probe.
+   * - ``wb_clear_recorded_read``
+     - Stop 1 holds a line shared and offers two upgrades, and stop 4 holds
+       it written. Stop 1's L1 stores after the first grant, moves the line
+       into its writeback buffer and answers the invalidation for the second
+       from there 10 cycles late. Stop 0's read passes 2 to 18 cycles after
+       the move and the writeback starts 11 to 23 cycles after it, with and
+       without stop 0's 14 tokens coming back, and stop 4 then stores. In
+       ``four_agents_one_ring_no_exclusive``.
+     - A ``PROBE_INVALIDATE`` answer comes before stop 1's last token
+       leaves, and stop 1's next load is not served from its old copy
+       (interface chapter, Writebacks and Probes).
+   * - ``wb_clear_shared_upgrade``
+     - As ``wb_clear_recorded_read``, with stop 1 storing again at the end.
+     - Stop 1's upgrade is answered without data while its L1 holds the
+       shared copy.
+   * - ``wb_clear_late_read``
+     - Stop 0 holds a line shared and offers two upgrades, and stop 3 holds
+       it written. The L1 stores after the first grant and answers the
+       invalidation for the second from its writeback buffer. The dropped
+       writeback starts 10 to 20 cycles after the move, its second beat
+       alongside the first beat of the second grant, and the L1 stores again.
+       Stop 3 reads 6 to 36 cycles after the move. In
+       ``four_agents_one_ring_no_exclusive``.
+     - Stop 0's L1 is probed before stop 0's first message to stop 3 leaves
+       while it holds a copy, and stop 3 reads the newer store.
+   * - ``random_wb``
+     - Random traffic in which most lines are written and many evicted soon
+       after. Each L1 moves a written line into its writeback buffer when a
+       probe of it shows up (``+move_percent``, 60 unless given), holds
+       ``probe_ready`` low for a while after a probe (``+probe_hold_percent``,
+       40), delays first writeback beats and keeps 2 to 5 upgrades of one
+       line outstanding. Seeds 1, 2, 3, 11 and 102 in
+       ``four_agents_one_ring_no_exclusive``, 7 in ``four_agents`` and 1 in
+       ``four_agents_no_exclusive``, more in ``make regress``.
+     - The checks of every test.
 
 Every error test checks ``ERR_STATUS`` at the recording stop and at no other,
 ``ERR_CAPTURE``, ``ERR_ADDR_LO`` and ``ERR_ADDR_HI``, ``irq_o`` under
@@ -989,6 +1051,13 @@ reach from the ports.
      - A line with P and 15 tokens goes to a victim entry while a one-token
        return of it arrives and the tag copy still shows the 15. The return is
        re-injected, never absorbed, at least 100 times per ring.
+   * - ``snoop_engine/wb_race``
+     - A line that the L1 holds written and whose 16 tokens are here draws P
+       for a GETM while another line's probe heads the probe queue and the L1
+       takes no probe. The L1's writeback of the line lands 4 cycles before
+       to 12 after the GETM, its tag write held 0 to 3 cycles at the tag
+       port. Every P message of the line queued at the tag write, or decided
+       from a tag read after it, leaves dirty.
    * - ``evict/collect_window``
      - A request passes 0 to 8 cycles after a victim is handed to its
        COLLECT. Every victim has exactly one outcome (answered or injected),
@@ -1065,6 +1134,13 @@ reach from the ports.
        a snoop's downgrade from its writeback buffer. The dropped writeback's
        clear waits behind an older writeback, and the second upgrade,
        answered after the first beat, must carry the stored line.
+   * - ``core_port/unique_after_wb``
+     - A snoop holds an older writeback at the head of the buffer, the L1
+       writes a second line back and offers two read-uniques of it. The
+       first hits and takes over the writeback's last step, the second misses
+       behind the unique grant. Its allocation counts the L1's unique copy,
+       and exactly one ``PROBE_INVALIDATE`` of the line comes before its
+       answer.
    * - ``snoop_engine/overflow``, ``mshr_file/errors``, ``ring_stop`` directed
      - Each error kind of the unit, including two in one cycle, is raised
        with the table's outcome. Two in one cycle leave in one event with
