@@ -94,6 +94,8 @@ module tst_tb_l1 #(
   entry_t table_q[Ids];
   int unsigned req_q[$];
   line_addr_t wb_q[$];
+  // Each writeback's own line, so that two writebacks of one line keep apart
+  line_data_t wb_data_q[$];
   probe_entry_t probe_q[$];
   store_entry_t store_q[$];
   int unsigned epoch;
@@ -138,6 +140,15 @@ module tst_tb_l1 #(
     wb_start[addr] = now + 64'(l1_wb_start_hold[stop]);
     drop(addr);
     wb_q.push_back(addr);
+    wb_data_q.push_back(contents[addr]);
+  endfunction
+
+  // A writeback of the line that has not sent its first beat yet
+  function automatic bit wb_waiting(line_addr_t addr);
+    foreach (wb_q[i]) begin
+      if (wb_q[i] == addr && (i != 0 || !wb_second_beat)) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   // No request for a line while its writeback is under way. With early
@@ -296,7 +307,7 @@ module tst_tb_l1 #(
     env::count_cover({"probe ", probe.kind.name()});
     if (wb_held.exists(addr) && state_of(addr) == L1_INVALID) begin
       env::count_cover("probe answered from the writeback buffer");
-      if (!(wb_second_beat && wb_q[0] == addr)) wb_answered[addr] = 1'b1;
+      if (wb_waiting(addr)) wb_answered[addr] = 1'b1;
       had_copy = 1'b1;
       dirty = 1'b1;
       value = wb_line[addr];
@@ -434,6 +445,7 @@ module tst_tb_l1 #(
       for (int id = 0; id < Ids; id++) table_q[id].used = 1'b0;
       req_q.delete();
       wb_q.delete();
+      wb_data_q.delete();
       probe_q.delete();
       store_q.delete();
       wb_second_beat = 1'b0;
@@ -602,15 +614,20 @@ module tst_tb_l1 #(
           extra_wb_on = 1'b0;
         end else if (wb_second_beat) begin
           wb_last_beat_cycle[stop] = now;
-          wb_held.delete(wb_q[0]);
-          wb_line.delete(wb_q[0]);
-          void'(wb_q.pop_front());
           wb_second_beat = 1'b0;
+          begin
+            automatic line_addr_t done_addr = wb_q.pop_front();
+            void'(wb_data_q.pop_front());
+            if (!wb_waiting(done_addr)) begin
+              wb_held.delete(done_addr);
+              wb_line.delete(done_addr);
+            end
+          end
         end else begin
           wb_first_beat_cycle[stop] = now;
-          wb_answered.delete(wb_q[0]);
           wb_second_beat = 1'b1;
           wb_beat_time   = now + 64'(wb_hold_cycles);
+          if (!wb_waiting(wb_q[0])) wb_answered.delete(wb_q[0]);
         end
       end
       if (!wb_busy) begin
@@ -627,7 +644,7 @@ module tst_tb_l1 #(
           beat = '0;
           beat.addr = wb_q[0];
           beat.last = wb_second_beat;
-          beat.data = wb_line[wb_q[0]][(wb_second_beat?BeatBits : 0)+:BeatBits];
+          beat.data = wb_data_q[0][(wb_second_beat?BeatBits : 0)+:BeatBits];
           core_wb_valid_o <= 1'b1;
           core_wb_o <= beat;
         end else begin
