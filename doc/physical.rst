@@ -23,8 +23,9 @@ the data array, the MSHR file, the core port, the eviction unit and the
 register block. The glue between them (the reset synchronizer, the error and
 event gathering) stays in the top module. Both netlists below were
 synthesized from this version's RTL under the port budgets of section
-Constraints. Attempt 4 of section Results ran on the kept-unit netlist
-below, attempt 3 on an older one of 412,461 cells and attempts 1 and 2 on
+Constraints. Attempt 5 of section Results ran on the kept-unit netlist
+below, attempt 4 on one of 410,093 cells from the RTL before this version's
+writeback repairs, attempt 3 on one of 412,461 cells and attempts 1 and 2 on
 one of 394,893 cells.
 
 .. list-table::
@@ -36,15 +37,15 @@ one of 394,893 cells.
      - area (um2)
      - slack by synthesis's layout estimate
    * - flat, ``make synth``
-     - 398,902
-     - 64,252
-     - 160,062
-     - +19 ps
+     - 434,334
+     - 64,311
+     - 164,646
+     - +23 ps
    * - units kept, ``make pnr``
-     - 410,093
-     - 63,736
-     - 160,786
-     - +7 ps
+     - 448,500
+     - 63,879
+     - 165,697
+     - +3 ps
 
 The 16-set build (``BuildSmall``: two rings, the exclusive grant, 16 sets,
 16 MSHRs, 282,641 cells with its tag arrays in flops) stays as
@@ -259,21 +260,21 @@ slower one, which it does when the estimate misses by more than 15%. A
 smaller miss is printed as ``missed`` and the target still succeeds, so that
 the layout targets can go on.
 
-Measured by ``make synth SYNTH_THREADS=4`` on this version with the port
-budgets of section Constraints, in 2 minutes 17 seconds of wall time and
-2.8 GB, as printed:
+Measured by ``make synth SYNTH_THREADS=6`` on this version with the port
+budgets of section Constraints, in 2 minutes 18 seconds of wall time and
+3.1 GB, as printed:
 
 .. code-block:: text
 
-   estimate slack 19 ps at 3000 ps, met (the layout estimate, the synthesis figure)
-   estimate latest path g_ring[1].g_present.u_snoop_engine.u_pipe.s1_addr[21]$_DFF_PN0_/QN to u_mshr_file.g_entry[1].u_entry.view_q[3]$_DFF_PN0_/D, depth 67 cells, slack 19.4 ps, paths in build/synth/estimate.txt
-   ideal-clock slack -471.2 ps, total -4445 ns, timed before repair
-   cells 398902, registers 64252, area 160061.7 um2
+   estimate slack 23 ps at 3000 ps, met (the layout estimate, the synthesis figure)
+   estimate latest path g_ring[1].g_present.u_snoop_engine.u_pipe.s1_addr[1]$_DFF_PN0_/QN to u_mshr_file.g_entry[1].u_entry.view_q[3]$_DFF_PN0_/D, depth 73 cells, slack 22.7 ps, paths in build/synth/estimate.txt
+   ideal-clock slack -450.0 ps, total -2328 ns, timed before repair
+   cells 434334, registers 64311, area 164645.6 um2
 
-The RTL of the version before gave +58 ps (399,233 cells) under the same
-budgets, on a path of the same kind. The synthesis that ``make pnr`` runs
-with the units kept gave +7 ps, on a path from an MSHR entry's
-``head_q[1]`` into the ``ce_in`` pin of a data macro, 77 cells deep.
+The RTL before this version's writeback repairs gave +19 ps (398,902 cells)
+under the same budgets, on a path of the same kind. The synthesis that
+``make pnr`` runs with the units kept gave +3 ps, on a path from
+``ring_req_i[46]`` into an MSHR entry's view register, 57 cells deep.
 
 Deep paths
 ----------
@@ -295,34 +296,34 @@ the estimate leaves to layout.
      - from, to
    * - snoop engine of ring 1
      - MSHR file
-     - 19.4
-     - 67
-     - ``u_pipe.s1_addr[21]``, ``g_entry[1].u_entry.view_q[3]``
-   * - L1 request input
-     - L1 request ready output
-     - 84.0
-     - 11
-     - ``core_req_i[0]``, ``core_req_ready_o``
-   * - ring request input
-     - ring stop of ring 0
-     - 127.1
-     - 41
-     - ``ring_req_i[3]``, ``tok_q[7]``
-   * - ring stop of ring 0
-     - ring data output
-     - 128.9
-     - 6
-     - ``data_late_q``, ``ring_data_o[48]``
+     - 22.7
+     - 73
+     - ``u_pipe.s1_addr[1]``, ``g_entry[1].u_entry.view_q[3]``
    * - L1 writeback input
      - L1 writeback ready output
-     - 131.4
-     - 10
-     - ``core_wb_i[281]``, ``core_wb_ready_o``
+     - 122.0
+     - 8
+     - ``core_wb_i[282]``, ``core_wb_ready_o``
+   * - L1 request input
+     - L1 request ready output
+     - 128.4
+     - 11
+     - ``core_req_i[16]``, ``core_req_ready_o``
    * - ring request input
      - MSHR file
-     - 146.7
+     - 129.6
      - 31
-     - ``ring_req_i[3]``, ``g_entry[0].u_entry.busy_match_q``
+     - ``ring_req_i[1]``, ``g_entry[11].u_entry.busy_match_q``
+   * - ring stop of ring 1
+     - ring data output
+     - 142.8
+     - 6
+     - ``data_late_q``, ``ring_data_o[725]``
+   * - ring request input
+     - snoop engine of ring 1
+     - 156.9
+     - 36
+     - ``ring_req_i[43]``, ``u_outq.queued_q[12]``
 
 All four register-to-register paths of the report run from the snoop
 engine's stage-1 address into MSHR entry view registers, and all four
@@ -499,18 +500,74 @@ extracted layout, as ``syn/pnr_report.py`` checks them.
 Full size
 ~~~~~~~~~
 
-The full size has not been laid out cleanly in four attempts.
+The full size has not been laid out cleanly in five attempts. The best
+figures are still those of attempt 3, before the units kept their ports.
 
-Attempt 4 ran ``make pnr PNR_CORES=4 SYNTH_THREADS=2`` on this version's RTL,
-with the hook that keeps the units' ports (section Equivalence) and
-otherwise the settings of attempt 3, on the kept-unit netlist of 410,093
-cells. The machine was shared with simulations and Verilator builds that
-held 10 to 15 GB. The kernel's out-of-memory killer ended global placement
-after 25 minutes in that step, at 8.0 GB, when all jobs together held
-23.7 of its 24.1 GB. The flow was then run on from the last finished
+Attempt 5 ran ``make pnr PNR_CORES=6 SYNTH_THREADS=6`` on this version's
+RTL, with the hook that keeps the units' ports (section Equivalence) and
+otherwise the settings of attempt 3, on the kept-unit netlist of 448,500
+cells. Synthesis and layout took 71 minutes of wall time, with a peak of
+16.9 GB in detailed routing, while a CI run pinned to two cores shared the
+machine. Detailed routing ended its 64 passes with 5,164 violations and
+unrouted nets, and the flow stopped there, so there is no routed netlist, no
+extraction and no sign-off timing. The equivalence and gate-level runs of
+this version took the netlist after global route and its repair
+(``5_1_grt.odb`` written as Verilog).
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - attempt 5
+   * - floorplan
+     - core 417,598 um2 at 40%
+   * - step times (min) and peaks (GB)
+     - floorplan 2.6 (5.9), global placement 6.7 (9.1), resizing and
+       detailed placement 2.6 (6.9), clock tree 11.1 (11.3), global route
+       18.7 (12.9), detailed routing 26.1 (16.9)
+   * - clock tree at ``WC``
+     - latency 720 to 748 ps, skew 28 ps
+   * - setup at ``WC`` after the tree's repair
+     - -949 ps, total -11,021 ns
+   * - hold after the tree's repair
+     - met, with 81,801 hold buffers
+   * - global routing overflow
+     - 23,075 tracks on 19,196 gcell edges after its congestion passes,
+       most of it on M6
+   * - setup at ``WC`` after global route and repair
+     - -970 ps, total -14,860 ns; the worst path runs from ``ring_req_i``
+       into a data macro of bank 3, and ``core_req_i`` to
+       ``core_req_ready_o`` misses by 698 ps
+   * - hold after global route and repair
+     - 1,578 endpoints missed, worst -25 ps at ``BC`` (``core_wb_i`` into
+       the writeback buffer) and -20 ps at ``WC`` (a ring stop's
+       ``data_q`` to ``ring_data_o``), after 54,162 more buffers
+   * - detailed routing
+     - 5,164 violations after 64 passes: 1,352 shorts (1,058 on M6), 1,192
+       metal spacing (1,046 on M4), 1,251 end of line and keep-out, 255
+       opens and the rest cut, corner and area rules. The router named the
+       wires over the data macros as the cause.
+
+Keeping the units' ports costs the layout. The clock tree of attempt 4 was
+deeper than attempt 3's (757 to 794 ps against 587 to 612), setup after the
+tree missed by more in attempt 5 than in any attempt before, and global
+routing overflowed about fifteen times as many tracks as in attempt 3. Repair
+can no longer move a unit's output buffer next to the unit that reads it, and
+the kept-unit netlist has 36,000 more cells than attempt 3's. Closing the
+layout needs the RTL staging of the paths from the ring and L1 inputs into
+the data macros and into ``core_req_ready_o`` that the section Deep paths
+points at, and pin access at the macros.
+
+Attempt 4 ran ``make pnr PNR_CORES=4 SYNTH_THREADS=2`` on the RTL before this
+version's writeback repairs, with the same hook, on a kept-unit netlist of
+410,093 cells. The machine was shared with simulations and Verilator builds
+that held 10 to 15 GB. The kernel's out-of-memory killer ended global
+placement after 25 minutes in that step, at 8.0 GB, when all jobs together
+held 23.7 of its 24.1 GB. The flow was then run on from the last finished
 step with the flow's make and ``-o`` (section Running it), and global
 placement took 10 minutes 35 seconds at a peak of 8.2 GB. The clock tree
-step, with its repairs, took 43 minutes at a peak of 11.0 GB.
+step, with its repairs, took 43 minutes at a peak of 11.0 GB. It was stopped
+in global routing's repair to give the machine to attempt 5.
 
 .. list-table::
    :header-rows: 1
@@ -535,7 +592,7 @@ step, with its repairs, took 43 minutes at a peak of 11.0 GB.
    * - detailed routing, final report
      - not reached
 
-Attempt 3 ran ``make pnr PNR_CORES=6`` on the RTL of the version before, with the port
+Attempt 3 ran ``make pnr PNR_CORES=6`` on an earlier version's RTL, with the port
 budgets, the timing modes per corner, the macro fence and the floorplan's
 setup repair described above, on the kept-unit netlist of 412,461 cells. It
 took 30 minutes of wall time at a load of about 10 on 8 cores, with a peak of
@@ -931,7 +988,8 @@ the jobs of the floorplan's netlist below. Two glue nets that the eviction
 unit reads, swapped in the candidate, gave exit 1, and so did an inverter
 added on ``probe_valid_o`` of the eviction unit, which the top reads.
 
-The results on this version, each job with 2 threads:
+The results, each job with 2 threads. The first two rows are of this
+version, the others of the RTL before its writeback repairs:
 
 .. list-table::
    :header-rows: 1
@@ -939,6 +997,17 @@ The results on this version, each job with 2 threads:
    * - netlist
      - parts
      - result
+   * - attempt 5 after global route and its repair (``5_1_grt.odb``
+       written as Verilog), in four calls of ``make equiv
+       EQUIV_NETLIST=... EQUIV_PARTS=...`` side by side
+     - glue, register block, data array, tag array, core port, eviction
+       unit, MSHR file, both ring stops
+     - equivalent, in 3, 10, 60, 65, 39, 15, 221, 16 and 14 s
+   * - the same
+     - snoop engines of rings 0 and 1
+     - equivalent, in 936 and 694 s. The four calls took 4.4, 4.3, 16.3 and
+       12.2 minutes, the largest job 2.4 GB. This is the first netlist on
+       which the snoop engines were proved.
    * - synthesized with the units kept (``make equiv
        EQUIV_NETLIST=build/pnr/synth/tst_l2c.v``)
      - glue, register block, data array, tag array, core port, eviction
@@ -1027,22 +1096,23 @@ Measured by ``make gates`` on this version's netlists, seed 1:
      - cycles checked after reset
      - control outputs unknown
      - wall time
-   * - ``make synth``, flat (398,902 cells)
+   * - ``make synth``, flat (434,334 cells)
      - ``read_miss``
      - TEST PASSED
      - 890
      - none
-     - 26 s
-   * - attempt 4 after the clock tree and hold repair, ``4_cts.odb``
-       written as Verilog
+     - 6 s
+   * - attempt 5 after global route and its repair, ``5_1_grt.odb``
+       written as Verilog (``GATE_NETLIST``)
      - ``read_miss``
      - TEST PASSED
      - 890
      - none
-     - 18 s
+     - 8 s
 
-The routed netlist of attempt 3, from the RTL of the version before, passed
-the same test in 43 s.
+On the RTL before this version's writeback repairs, the flat netlist of
+``make synth`` (398,902 cells) and attempt 4's netlist after the clock tree
+passed the same test, and so did the routed netlist of attempt 3.
 
 The earlier version's netlist (376,597 cells) also passed ``hit_latency``
 with 8 cycles on all three hits and 1,068 cycles checked; that test was not

@@ -289,14 +289,18 @@ its own, while another run or a synthesis used the rest of the machine:
      - 781 s (13.0 minutes)
      - 5,010 s (84 minutes)
      - 691 s wall, 4,609 CPU s
-   * - 8, this version, shared with other jobs at its start
+   * - 8, the version before, shared with other jobs at its start
      - 904 s (15.1 minutes)
      - 5,449 s (91 minutes)
      - 813 s wall, 5,042 CPU s
-   * - 2, this version
+   * - 2, the version before
      - 1,789 s (29.8 minutes)
      - 3,189 s (53 minutes)
      - 1,594 s wall, 2,846 CPU s
+   * - 2, this version, beside a full-size layout on six threads
+     - 3,181 s (53.0 minutes)
+     - 5,756 s (96 minutes)
+     - 2,914 s wall, 5,279 CPU s
 
 On two cores a Verilator build runs alone with two compiler jobs, so the
 three builds come first and took about 12 minutes, and the runs then share
@@ -308,9 +312,14 @@ The run of the second row, of the version with that table, passed every
 target (526 passed, 0 failed), with 27 mutants killed, two proved equivalent
 and one waived, and so did the run of the last row, after the second
 simulator was renamed in the test lists.
-The two runs of this version, with this round's new tests, passed every
-target (569 passed, 0 failed), with 27 mutants killed, two proved equivalent
-and one waived.
+The two runs of the version before passed every target (569 passed, 0
+failed), with 27 mutants killed, two proved equivalent and one waived. The
+run of this version passed every target (590 passed, 0 failed) with the same
+mutant result. It shared the machine's memory bandwidth with the layout's
+routing, which used 16 GB, so its builds took 883, 740 and 255 CPU s and its
+CPU time is no measure of the set on a quiet machine. Of it, the writeback
+tests added in this version took about 240 CPU s: 107 in Verilator runs and
+135 in the other simulator, 92 of them in ``full_ring/dirty_prio_after_writeback``.
 The earlier set, with every directory but ``full_ring`` and the full-size ones
 in both simulators, took 249 CPU minutes, most of it in the Verilator builds of
 ``full_ring_small`` (1,809 CPU s) and the MSHR file's bench (1,440) and in the
@@ -937,7 +946,8 @@ Four agents (``dv/top/four_agents``)
        40), delays first writeback beats and keeps 2 to 5 upgrades of one
        line outstanding. Seeds 1, 2, 3, 11 and 102 in
        ``four_agents_one_ring_no_exclusive``, 7 in ``four_agents`` and 1 in
-       ``four_agents_no_exclusive``, more in ``make regress``.
+       ``four_agents_no_exclusive``, more in ``make regress`` (among them
+       204, 207 and 209 of ``four_agents_one_ring``).
      - The checks of every test.
 
 Every error test checks ``ERR_STATUS`` at the recording stop and at no other,
@@ -954,6 +964,17 @@ The listed seeds leave them out and run unchanged. They were used for a soak
 of 407 random runs on new seeds over every build, 144 of them from a random
 start state, which all passed in the second simulator on the RTL before the
 timing changes of this version.
+
+``random_wb`` was also run on this version with seeds 201 to 212 in
+``four_agents_one_ring``, ``four_agents_no_exclusive`` and
+``four_agents_one_ring_no_exclusive`` in the second simulator, and all 36
+runs passed. A first run of those seeds failed 5 times, each on a unique
+grant whose data missed the line's latest store. The trace of seed 204 showed
+a fault of the L1 model, which kept one writeback buffer entry per line: a
+line granted again between its writeback's two beats, stored and written back
+once more lost its second writeback. With each writeback kept apart, all 5
+pass, and seeds 204, 207 and 209 of ``four_agents_one_ring`` stay in its
+``regress.list``.
 
 Full ring (``dv/top/full_ring``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1518,10 +1539,10 @@ Status
 ------
 
 The table gives the result of one run of ``.ci/run`` on a clean clone of this
-version on the 8-core machine, with the reduced set of `CI and the
-regression`_: 569 passed, 0 failed, and ``dv/known_issues.list`` is empty.
-Each test runs in the simulators that its directory's ``ci_simulator.list``
-names.
+version, pinned to two cores of the 8-core machine, with the reduced set of
+`CI and the regression`_: 590 passed, 0 failed, and ``dv/known_issues.list``
+is empty. Each test runs in the simulators that its directory's
+``ci_simulator.list`` names.
 
 .. list-table::
    :header-rows: 1
@@ -1533,38 +1554,38 @@ names.
      - not built in CI
      - 22 of 22 pass
    * - ``four_agents``
-     - 94 of 94 pass
+     - 95 of 95 pass
      - 68 of 68 pass
    * - ``four_agents_one_ring``
      - not built in CI
      - 41 of 41 pass
    * - ``four_agents_no_exclusive``
      - not built in CI
-     - 40 of 40 pass
+     - 41 of 41 pass
    * - ``four_agents_one_ring_no_exclusive``
-     - 58 of 58 pass
+     - 67 of 67 pass
      - 33 of 33 pass
    * - ``full_ring``
      - not built (``skip_simulators``)
-     - 3 of 3 pass
+     - 4 of 4 pass
    * - ``full_ring_small``
      - not built in CI
      - 8 of 8 pass
    * - unit testbenches under ``dv/unit/``
-     - 23 of 23 pass (``core_port``)
-     - 117 of 117 pass
+     - 27 of 27 pass (``core_port``)
+     - 122 of 122 pass
    * - ``full_size_one_ring``, ``full_size_no_exclusive``,
        ``full_size_one_ring_no_exclusive`` and every ``regress.list``
      - not run (``make regress``)
      - not run (``make regress``)
 
-The load tests of ``full_ring`` (``snoop_latency``, ``snoop_probe_latency``)
-and its writeback, probe and hand-on race tests other than
-``wb_after_probe_answer`` and ``upgrade_after_wb_probe`` were run on this
-version by hand in the other simulator and passed. Its ``hold_behind_data``,
-``hold_bound`` and ``slot_use`` figures below come from the version before
-this one's repairs, and the ``full_ring_small`` figures from this version's
-CI run.
+The ``random_wb`` seeds of the two ``regress.list`` files (23 in
+``four_agents_one_ring_no_exclusive`` and 6 in ``four_agents``) were run on
+this version by hand in the other simulator and passed. The other tests of
+``make regress``, among them the load tests and race tests of ``full_ring``,
+were not run on this version. The ``full_ring`` figures below come from
+earlier versions, and the ``full_ring_small`` figures from an earlier
+version's CI run.
 
 Measured figures, all from the other simulator with seed 1:
 

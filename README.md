@@ -120,8 +120,10 @@ each target are listed in `tools/README.rst`.
 Figures below were measured by the named test, run by `make test` in the
 second simulator with seed 1, unless another target is named. The load tests
 of `full_ring` run in `make regress`, and CI runs them in `full_ring_small`;
-their figures below were measured on this version by running those tests
-alone in the second simulator. Targets are the requirements'.
+their figures below were measured on an earlier version by running those
+tests alone in the second simulator. This version's CI run passed the
+`full_ring_small` ones, which check the same targets. Targets are the
+requirements'.
 
 | figure | target | measured | where |
 |---|---|---|---|
@@ -137,16 +139,16 @@ alone in the second simulator. Targets are the requirements'.
 | snoop answer at full load, one agent leaving reset late | 17 cycles, the specification's bound 6 + 2N-1 for N = 6 | 5 to 12 cycles | `four_agents/proto_slot_mark`, `proto_slot_mark_stop0` |
 | 14 agents store to one line, last store done | 400 cycles | 282 cycles, zero retries | `full_ring/all_writers`, `full_ring_small/all_writers` |
 | local request held behind data answers of its line group at full load | within the protocol chapter's bound (2N cycles after the last answer queued before its epoch flip) | 50 cycles behind 7 answers, 125 answers of the group leaving after it (`four_agents`); 415 cycles behind 14, 39 after it (`full_ring`, `make regress`); 511 behind 16 (`full_ring_small`) | `hold_bound` |
-| protocol models, every property | pass | pass, 171,168 and 324,402 states; every case of `make -C model cases` refuted with its rule off | `make model` |
-| line and branch coverage of the RTL | 90% per unit and in total | 100% of line points and 99.3% of branch points in total (623 of 623, 852 of 858) over the 152 Verilator runs of CI, every unit at least 98.6% of branch points, 48 of 48 cover point bins hit | `make coverage` |
+| protocol models, every property | pass | pass, 171,168 and 324,402 states; every case of `make -C model cases` refuted with its rule off (run on the version before; this version changes no modelled rule) | `make model` |
+| line and branch coverage of the RTL | 90% per unit and in total | 100% of line points and 99.1% of branch points in total (650 of 650, 900 of 908) over the 189 Verilator runs of CI, every unit at least 98.3% of branch points, 48 of 48 cover point bins hit | `make coverage` |
 | formal proofs of the ring stop's flow, the slot bound, the outbound queue, the MSHR entry's single writer and the evict unit's entries | every proof complete and passing | 5 of 5 complete and passing, every cover reached | `make formal` |
-| `.ci/run` on a clean clone, all six targets | about 30 minutes on 8 cores, well inside 2 hours on 2 | 29.8 minutes and 53 CPU minutes pinned to 2 cores (569 passed, 0 failed); 15.1 minutes and 91 CPU minutes on 8 cores shared with other jobs at its start (569 passed, 0 failed) (`doc/test_plan.rst`, Cost of CI) | `.ci/run` |
-| full-size synthesis at the slow corner, 333 MHz, with the port budgets of `doc/physical.rst` | slack >= 0 | slack +58 ps by the layout estimate (met), latest path from the snoop engine of ring 0 into an MSHR entry's view register, 70 cells deep; 399,233 cells, 64,252 registers. Timed before repair with ideal clocks, worst slack -572 ps and total -4,643 ns (`doc/physical.rst`, Synthesis) | `make synth` |
-| layout of the full-size agent (412,461 cells with the units kept, 84 macros): routed, no router DRC, no negative setup or hold slack at WC and BC, 333 MHz | pass | missed after three attempts. Attempt 3, on this version: detailed routing stopped with 1,817 violations (23 shorts), 1,630 of them on M4 at the tag copies' register-file macros; setup -627 ps at WC after global route and its repair (ring request input through the ring stop into a data macro), hold met; extraction refused the layout, so there is no sign-off timing (`doc/physical.rst`, Results) | `make pnr` |
+| `.ci/run` on a clean clone, all six targets | about 30 minutes on 8 cores, well inside 2 hours on 2 | 53.0 minutes and 96 CPU minutes pinned to 2 cores while a full-size layout used the rest of the machine (590 passed, 0 failed); not run on 8 cores for this version. The version before took 29.8 minutes pinned to 2 cores and 15.1 minutes on 8 (`doc/test_plan.rst`, Cost of CI) | `.ci/run` |
+| full-size synthesis at the slow corner, 333 MHz, with the port budgets of `doc/physical.rst` | slack >= 0 | slack +23 ps by the layout estimate (met), latest path from the snoop engine of ring 1 into an MSHR entry's view register, 73 cells deep; 434,334 cells, 64,311 registers. Timed before repair with ideal clocks, worst slack -450 ps and total -2,328 ns (`doc/physical.rst`, Synthesis) | `make synth` |
+| layout of the full-size agent (448,500 cells with the units kept, 84 macros): routed, no router DRC, no negative setup or hold slack at WC and BC, 333 MHz | pass | missed after five attempts. Attempt 5, on this version with the units keeping their ports: detailed routing stopped with 5,164 violations (1,352 shorts) and unrouted nets, so there is no routed netlist and no sign-off timing; setup -970 ps at WC after global route and its repair (ring request input into a data macro, and `core_req_i` to `core_req_ready_o` -698 ps), hold missed at 1,578 endpoints by up to 25 ps. The best figures are attempt 3's, on an earlier RTL without kept ports: 1,817 violations, setup -627 ps, hold met (`doc/physical.rst`, Results) | `make pnr` |
 | layout of the ring stop at full size (7,181 cells), same criteria | pass | routed, 0 DRC, setup +59.7 ps at WC and +323.5 ps at BC, hold +34.2 ps at WC and +4.5 ps at BC (met), 1,799 um2 on a 71 x 71 um die | `make pnr-unit UNIT=ring` |
-| equivalence of the routed full-size netlist to its RTL, unit by unit | exit 0 for every unit and the glue | not established: on attempt 3's routed netlist every unit job was rejected (exit 3) because the layout moved drivers of unit outputs into the top, and the glue job because the script mangled an escaped module name (`doc/physical.rst`, Equivalence) | `make equiv` |
+| equivalence of the routed full-size netlist to its RTL, unit by unit | exit 0 for every unit and the glue | not established, because attempt 5 left no routed netlist. On its netlist after global route and its repair, the glue and all 10 units are equivalent (exit 0), the snoop engines in 936 and 694 s (`doc/physical.rst`, Equivalence) | `make equiv` |
 | equivalence of the routed ring stop to its RTL | exit 0 | exit 0 (equivalent), 5 s | `make equiv UNIT=ring` |
-| full-size netlist of this version, one top-level test from X (`read_miss`) | TEST PASSED, every control output known after reset | passed on the netlist of `make synth` (399,233 cells) and on the routed netlist of attempt 3, control outputs known on all 890 cycles after reset | `make gates` |
+| full-size netlist of this version, one top-level test from X (`read_miss`) | TEST PASSED, every control output known after reset | passed on the netlist of `make synth` (434,334 cells) and on attempt 5's netlist after global route and its repair, control outputs known on all 890 cycles after reset | `make gates` |
 
 The layout table printed by `make pnr-unit UNIT=ring` for the ring stop
 (`make pnr` has produced none for the full size, whose extraction refused
@@ -171,25 +173,26 @@ Each line is a failing test, a missed target, a weakness or a part not yet
 built. Failing tests are also in `dv/known_issues.list`, so `make test` runs
 and reports them without failing.
 
-- The full-size layout (`make pnr`) misses after three attempts. Attempt 3,
-  on this version with the macros fenced off the die edge, routed with 1,817
-  router DRC violations (23 shorts). 1,630 are on M4, nearly all beside the
-  pin edges of the tag copies' 52 register-file macros in the left 300 um of
-  the die, where attempt 2's violations at the outbound queues' macros have
-  moved. Setup at WC was -627 ps after global route and its repair, on paths
-  from the ring request inputs through the ring stop into the data macros
-  and from `core_req_i` to `core_req_ready_o` (-432 ps). Hold was met with
-  about 98,000 hold buffers. Extraction refused the layout, so there is no
-  sign-off timing (`doc/physical.rst`, Results).
-- Full-size synthesis meets 333 MHz by its layout estimate with 58 ps to
-  spare (`make synth`). Its latest paths run 70 cells deep from the snoop
+- The full-size layout (`make pnr`) misses after five attempts. Attempt 5,
+  on this version with the units keeping their ports (which the proof unit
+  by unit needs), stopped in detailed routing with 5,164 violations (1,352
+  shorts, most on M6 over the data macros) and unrouted nets. Setup at WC
+  was -970 ps after global route and its repair, on paths from the ring
+  request inputs into the data macros and from `core_req_i` to
+  `core_req_ready_o` (-698 ps), and hold missed at 1,578 endpoints by up to
+  25 ps. The best figures remain those of attempt 3, on an earlier RTL
+  without kept ports: 1,817 router DRC violations, setup -627 ps, hold met,
+  and extraction refused that layout. Closing it needs RTL staging of the
+  input paths into the data macros and into `core_req_ready_o`, and pin
+  access at the macros (`doc/physical.rst`, Results).
+- Full-size synthesis meets 333 MHz by its layout estimate with 23 ps to
+  spare (`make synth`). Its latest paths run 73 cells deep from the snoop
   engine's stage-1 address into the MSHR entries' view registers, so any
   added logic there can miss the clock.
-- The routed full-size netlist is not proved equal to its RTL. The layout's
-  repair moved the drivers of some unit outputs into the top, so every
-  unit-by-unit job finds an output without a source (exit 3), and the
-  glue job fails on an escaped module name that `tools/equiv_units.py`
-  mangles. The routed netlist passes `make gates`.
+- The routed full-size netlist is not proved equal to its RTL, because
+  attempt 5 left none. Its netlist after global route and its repair is
+  proved equal unit by unit, the glue and all ten units, and passes
+  `make gates`.
 - The ring valid outputs and the ring stop's `act` term are gated by the
   synchronized reset, a net of about 48,000 loads. A registered enable would
   differ from it before the first edge of a reset held from time zero, which
@@ -230,6 +233,12 @@ and reports them without failing.
   hand-over to a victim entry, but it did not reproduce the lost token on the
   design before the fix. That fault is reproduced only by the snoop engine's
   bench (`victim_return`).
+- While a dropped writeback's clear of the L1 bits waits for the tags
+  (behind a snoop, a probe, the evict unit or a request of the line in stage
+  3), a snoop or the evict unit can still send the L1 a probe of the line,
+  which the L1 answers with no copy. The interface chapter (Writebacks) says
+  that no probe is sent in between. The probe is harmless, but the RTL does
+  not keep that sentence.
 - The records of dirty L1 answers in the outbound pool are bounded by the
   probe service's four entries and its answer order, which the
   microarchitecture page states and no assertion across the two units
