@@ -260,8 +260,9 @@ slower one, which it does when the estimate misses by more than 15%. A
 smaller miss is printed as ``missed`` and the target still succeeds, so that
 the layout targets can go on.
 
-Measured by ``make synth SYNTH_THREADS=6`` on this version with the port
-budgets of section Constraints, in 2 minutes 18 seconds of wall time and
+Measured by ``make synth SYNTH_THREADS=6`` on this version (commit
+``0b49f7a``, whose RTL, constraints and flow files are this version's) with
+the port budgets of section Constraints, in 2 minutes 18 seconds of wall time and
 3.1 GB, as printed:
 
 .. code-block:: text
@@ -504,7 +505,7 @@ The full size has not been laid out cleanly in five attempts. The best
 figures are still those of attempt 3, before the units kept their ports.
 
 Attempt 5 ran ``make pnr PNR_CORES=6 SYNTH_THREADS=6`` on this version's
-RTL, with the hook that keeps the units' ports (section Equivalence) and
+RTL (commit ``0b49f7a``), with the hook that keeps the units' ports (section Equivalence) and
 otherwise the settings of attempt 3, on the kept-unit netlist of 448,500
 cells. Synthesis and layout took 71 minutes of wall time, with a peak of
 16.9 GB in detailed routing, while a CI run pinned to two cores shared the
@@ -989,7 +990,8 @@ unit reads, swapped in the candidate, gave exit 1, and so did an inverter
 added on ``probe_valid_o`` of the eviction unit, which the top reads.
 
 The results, each job with 2 threads. The first two rows are of this
-version, the others of the RTL before its writeback repairs:
+version (commit ``0b49f7a``), the others of the RTL before its writeback
+repairs:
 
 .. list-table::
    :header-rows: 1
@@ -1085,7 +1087,8 @@ the valids, readies, ``irq_o`` and the APB outputs are known, and reports an
 error otherwise. The eviction cover monitors of the testbench look inside the
 RTL and are left out of gate-level runs (``TST_GATE_LEVEL``).
 
-Measured by ``make gates`` on this version's netlists, seed 1:
+Measured by ``make gates`` on this version's netlists (commit ``0b49f7a``),
+seed 1:
 
 .. list-table::
    :header-rows: 1

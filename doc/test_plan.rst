@@ -301,6 +301,10 @@ its own, while another run or a synthesis used the rest of the machine:
      - 3,181 s (53.0 minutes)
      - 5,756 s (96 minutes)
      - 2,914 s wall, 5,279 CPU s
+   * - 8, this version, the machine to itself
+     - 1,364 s (22.7 minutes)
+     - 8,817 s (147 minutes)
+     - 1,230 s wall, 8,167 CPU s
 
 On two cores a Verilator build runs alone with two compiler jobs, so the
 three builds come first and took about 12 minutes, and the runs then share
@@ -314,8 +318,10 @@ and one waived, and so did the run of the last row, after the second
 simulator was renamed in the test lists.
 The two runs of the version before passed every target (569 passed, 0
 failed), with 27 mutants killed, two proved equivalent and one waived. The
-run of this version passed every target (590 passed, 0 failed) with the same
-mutant result. It shared the machine's memory bandwidth with the layout's
+two runs of this version passed every target (590 passed, 0 failed) with the
+same mutant result. The run on two cores was made before the L1 model's
+double-writeback repair and the one on eight cores on this version's final
+commit. The run on two cores shared the machine's memory bandwidth with the layout's
 routing, which used 16 GB, so its builds took 883, 740 and 255 CPU s and its
 CPU time is no measure of the set on a quiet machine. Of it, the writeback
 tests added in this version took about 240 CPU s: 107 in Verilator runs and
@@ -1539,7 +1545,7 @@ Status
 ------
 
 The table gives the result of one run of ``.ci/run`` on a clean clone of this
-version, pinned to two cores of the 8-core machine, with the reduced set of
+version's final commit on the 8-core machine, with the reduced set of
 `CI and the regression`_: 590 passed, 0 failed, and ``dv/known_issues.list``
 is empty. Each test runs in the simulators that its directory's
 ``ci_simulator.list`` names.

@@ -123,7 +123,9 @@ of `full_ring` run in `make regress`, and CI runs them in `full_ring_small`;
 their figures below were measured on an earlier version by running those
 tests alone in the second simulator. This version's CI run passed the
 `full_ring_small` ones, which check the same targets. Targets are the
-requirements'.
+requirements'. The synthesis, layout, equivalence and gate-level figures
+rest on commit `0b49f7a`, whose RTL, constraints and flow files are this
+version's.
 
 | figure | target | measured | where |
 |---|---|---|---|
@@ -142,7 +144,7 @@ requirements'.
 | protocol models, every property | pass | pass, 171,168 and 324,402 states; every case of `make -C model cases` refuted with its rule off (run on the version before; this version changes no modelled rule) | `make model` |
 | line and branch coverage of the RTL | 90% per unit and in total | 100% of line points and 99.1% of branch points in total (650 of 650, 900 of 908) over the 189 Verilator runs of CI, every unit at least 98.3% of branch points, 48 of 48 cover point bins hit | `make coverage` |
 | formal proofs of the ring stop's flow, the slot bound, the outbound queue, the MSHR entry's single writer and the evict unit's entries | every proof complete and passing | 5 of 5 complete and passing, every cover reached | `make formal` |
-| `.ci/run` on a clean clone, all six targets | about 30 minutes on 8 cores, well inside 2 hours on 2 | 53.0 minutes and 96 CPU minutes pinned to 2 cores while a full-size layout used the rest of the machine (590 passed, 0 failed); not run on 8 cores for this version. The version before took 29.8 minutes pinned to 2 cores and 15.1 minutes on 8 (`doc/test_plan.rst`, Cost of CI) | `.ci/run` |
+| `.ci/run` on a clean clone, all six targets | about 30 minutes on 8 cores, well inside 2 hours on 2 | 22.7 minutes and 147 CPU minutes on 8 cores (590 passed, 0 failed); 53.0 minutes and 96 CPU minutes pinned to 2 cores while a full-size layout used the rest of the machine, before a testbench repair (590 passed, 0 failed). The version before took 29.8 minutes pinned to 2 cores (`doc/test_plan.rst`, Cost of CI) | `.ci/run` |
 | full-size synthesis at the slow corner, 333 MHz, with the port budgets of `doc/physical.rst` | slack >= 0 | slack +23 ps by the layout estimate (met), latest path from the snoop engine of ring 1 into an MSHR entry's view register, 73 cells deep; 434,334 cells, 64,311 registers. Timed before repair with ideal clocks, worst slack -450 ps and total -2,328 ns (`doc/physical.rst`, Synthesis) | `make synth` |
 | layout of the full-size agent (448,500 cells with the units kept, 84 macros): routed, no router DRC, no negative setup or hold slack at WC and BC, 333 MHz | pass | missed after five attempts. Attempt 5, on this version with the units keeping their ports: detailed routing stopped with 5,164 violations (1,352 shorts) and unrouted nets, so there is no routed netlist and no sign-off timing; setup -970 ps at WC after global route and its repair (ring request input into a data macro, and `core_req_i` to `core_req_ready_o` -698 ps), hold missed at 1,578 endpoints by up to 25 ps. The best figures are attempt 3's, on an earlier RTL without kept ports: 1,817 violations, setup -627 ps, hold met (`doc/physical.rst`, Results) | `make pnr` |
 | layout of the ring stop at full size (7,181 cells), same criteria | pass | routed, 0 DRC, setup +59.7 ps at WC and +323.5 ps at BC, hold +34.2 ps at WC and +4.5 ps at BC (met), 1,799 um2 on a 71 x 71 um die | `make pnr-unit UNIT=ring` |
