@@ -2884,43 +2884,10 @@ module tb;
   // lands after the MSHR's grant: the L1 bits stay set for the granted copy.
   task automatic test_wb_crossed_mshr();
     line_addr_t a;
-    line_data_t value;
-    int unsigned done_before;
     int unsigned beats_before;
-    int unsigned waited;
-    l1_line_t line;
     rate_store = 0;
     a = pool_line(7, 3);
-    install_line(a, 2, make_state(16, 1'b1, 1'b0, 1'b0), golden_of(a));
-    stall_probe = 100;
-    send_request(CORE_READ_UNIQUE, a);
-    send_request(CORE_READ_UNIQUE, a);
-    waited = 0;
-    while (l1_of(
-        a
-    ).state != L1_UNIQUE && waited < 200) begin
-      @(posedge clk_i);
-      waited++;
-    end
-    if (allocs != 1) fail("second read-unique did not go to an MSHR");
-
-    // The store, then the eviction into the writeback buffer
-    value = random_line();
-    line = l1_of(a);
-    line.data = value;
-    line.dirty = 1'b1;
-    l1[a] = line;
-    golden[a] = value;
-    wb_hold = 1'b1;
-    start_writeback(a);
-    done_before = probes_done;
-    stall_probe = 0;
-    waited = 0;
-    while (probes_done == done_before && waited < 200) begin
-      @(posedge clk_i);
-      waited++;
-    end
-    if (data_mem[set_of(a)][2] != value) fail("invalidate did not bring the dirty line");
+    crossed_by_mshr(a, 2);
 
     // The writeback after the answer, while the MSHR still holds the line
     wait_cycles(6);
@@ -2936,7 +2903,7 @@ module tb;
   // Two read-uniques of a line: the first hits and the L1 stores, the second
   // misses and its MSHR invalidates the L1's copy first. The L1 has moved the
   // line into its writeback buffer and answers from there, and its writeback
-  // is held back. Returns the MSHR.
+  // is held back.
   task automatic crossed_by_mshr(line_addr_t a, int way);
     line_data_t value;
     int unsigned done_before;
