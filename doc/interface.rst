@@ -231,11 +231,12 @@ the line since it last accepted a response for the line. Such a writeback was
 still in the L1's writeback buffer when the L1 answered from there, so the
 answer already carried its data, and it is dropped without an error. The L1
 holds no copy after it. The L2 counts the line as not held by the L1 from the
-dropped writeback until its next response for the line, so it sends no probe
-for the line in between, and a ``CORE_UPGRADE`` answered in between carries
-data. The first beat of such a writeback must be accepted in an earlier
-cycle than the L1 accepts another response for the line, and the L2 takes
-the beat while that response waits. A written writeback lands before any later response for its
+dropped writeback until its next response for the line, so a
+``CORE_UPGRADE`` answered in between carries data. A probe of the line can
+still come in between, and the L1 answers it without a copy. The first
+beat of such a writeback must be accepted in an earlier cycle than the L1
+accepts another response for the line, and the L2 takes the beat while that
+response waits. A written writeback lands before any later response for its
 line, and a request accepted after its last beat is answered with its data.
 
 For example, the L1 holds a line unique and modified and moves it into its

@@ -235,12 +235,6 @@ and reports them without failing.
   hand-over to a victim entry, but it did not reproduce the lost token on the
   design before the fix. That fault is reproduced only by the snoop engine's
   bench (`victim_return`).
-- While a dropped writeback's clear of the L1 bits waits for the tags
-  (behind a snoop, a probe, the evict unit or a request of the line in stage
-  3), a snoop or the evict unit can still send the L1 a probe of the line,
-  which the L1 answers with no copy. The interface chapter (Writebacks) says
-  that no probe is sent in between. The probe is harmless, but the RTL does
-  not keep that sentence.
 - The records of dirty L1 answers in the outbound pool are bounded by the
   probe service's four entries and its answer order, which the
   microarchitecture page states and no assertion across the two units
