@@ -72,6 +72,13 @@ module tst_tb_l1 #(
     longint unsigned when;
   } store_entry_t;
 
+  // A writeback in the buffer, with its own copy of the line, so that two
+  // writebacks of one line keep apart
+  typedef struct {
+    line_addr_t addr;
+    line_data_t data;
+  } wb_entry_t;
+
   int unsigned stop;
   int unsigned agent;
   assign stop  = 32'(stop_id_i);
@@ -85,17 +92,13 @@ module tst_tb_l1 #(
   bit evicting[line_addr_t];
   int unsigned access_pending[line_addr_t];
   int unsigned line_order[line_addr_t][$];
-  bit wb_held[line_addr_t];
-  line_data_t wb_line[line_addr_t];
   bit rsp_open[line_addr_t];
   bit wb_answered[line_addr_t];
 
   // Channel state
   entry_t table_q[Ids];
   int unsigned req_q[$];
-  line_addr_t wb_q[$];
-  // Each writeback's own line, so that two writebacks of one line keep apart
-  line_data_t wb_data_q[$];
+  wb_entry_t wb_q[$];
   probe_entry_t probe_q[$];
   store_entry_t store_q[$];
   int unsigned epoch;
@@ -135,18 +138,34 @@ module tst_tb_l1 #(
 
   // Written line into the writeback buffer
   function automatic void move_to_writeback(line_addr_t addr);
-    wb_held[addr] = 1'b1;
-    wb_line[addr] = contents[addr];
+    wb_entry_t entry;
+    entry.addr = addr;
+    entry.data = contents[addr];
     wb_start[addr] = now + 64'(l1_wb_start_hold[stop]);
     drop(addr);
-    wb_q.push_back(addr);
-    wb_data_q.push_back(contents[addr]);
+    wb_q.push_back(entry);
+  endfunction
+
+  // A writeback of the line in the buffer, sending or not
+  function automatic bit wb_held(line_addr_t addr);
+    foreach (wb_q[i]) begin
+      if (wb_q[i].addr == addr) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // The newest copy of the line in the buffer
+  function automatic line_data_t wb_newest(line_addr_t addr);
+    for (int i = wb_q.size() - 1; i >= 0; i--) begin
+      if (wb_q[i].addr == addr) return wb_q[i].data;
+    end
+    return '0;
   endfunction
 
   // A writeback of the line that has not sent its first beat yet
   function automatic bit wb_waiting(line_addr_t addr);
     foreach (wb_q[i]) begin
-      if (wb_q[i] == addr && (i != 0 || !wb_second_beat)) return 1'b1;
+      if (wb_q[i].addr == addr && (i != 0 || !wb_second_beat)) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -155,7 +174,7 @@ module tst_tb_l1 #(
   // evictions a test can also hold every request until the writebacks are
   // done and the gap it asked for has passed.
   function automatic bit may_offer(line_addr_t addr);
-    if (wb_held.exists(addr)) return 1'b0;
+    if (wb_held(addr)) return 1'b0;
     if (l1_evict_early[stop] && wb_q.size() != 0) return 1'b0;
     return now >= wb_last_beat_cycle[stop] + 64'(l1_wb_req_gap[stop]);
   endfunction
@@ -305,12 +324,12 @@ module tst_tb_l1 #(
     line_data_t value = '0;
     bit had_copy_of_cache = state_of(addr) != L1_INVALID;
     env::count_cover({"probe ", probe.kind.name()});
-    if (wb_held.exists(addr) && state_of(addr) == L1_INVALID) begin
+    if (wb_held(addr) && state_of(addr) == L1_INVALID) begin
       env::count_cover("probe answered from the writeback buffer");
       if (wb_waiting(addr)) wb_answered[addr] = 1'b1;
       had_copy = 1'b1;
       dirty = 1'b1;
-      value = wb_line[addr];
+      value = wb_newest(addr);
     end else if (state_of(addr) != L1_INVALID) begin
       had_copy = 1'b1;
       dirty = modified[addr];
@@ -323,7 +342,7 @@ module tst_tb_l1 #(
       end
     end
     if (dirty) env::count_cover("probe answered dirty");
-    env::cover_probe(probe.kind, had_copy, dirty, wb_held.exists(addr) && !had_copy_of_cache);
+    env::cover_probe(probe.kind, had_copy, dirty, wb_held(addr) && !had_copy_of_cache);
     answer_index = 0;
     answer_count = dirty ? 2 : 1;
     for (int beat = 0; beat < 2; beat++) begin
@@ -437,15 +456,12 @@ module tst_tb_l1 #(
       evicting.delete();
       access_pending.delete();
       line_order.delete();
-      wb_held.delete();
-      wb_line.delete();
       rsp_open.delete();
       wb_answered.delete();
       wb_start.delete();
       for (int id = 0; id < Ids; id++) table_q[id].used = 1'b0;
       req_q.delete();
       wb_q.delete();
-      wb_data_q.delete();
       probe_q.delete();
       store_q.delete();
       wb_second_beat = 1'b0;
@@ -615,19 +631,12 @@ module tst_tb_l1 #(
         end else if (wb_second_beat) begin
           wb_last_beat_cycle[stop] = now;
           wb_second_beat = 1'b0;
-          begin
-            automatic line_addr_t done_addr = wb_q.pop_front();
-            void'(wb_data_q.pop_front());
-            if (!wb_waiting(done_addr)) begin
-              wb_held.delete(done_addr);
-              wb_line.delete(done_addr);
-            end
-          end
+          void'(wb_q.pop_front());
         end else begin
           wb_first_beat_cycle[stop] = now;
           wb_second_beat = 1'b1;
           wb_beat_time   = now + 64'(wb_hold_cycles);
-          if (!wb_waiting(wb_q[0])) wb_answered.delete(wb_q[0]);
+          if (!wb_waiting(wb_q[0].addr)) wb_answered.delete(wb_q[0].addr);
         end
       end
       if (!wb_busy) begin
@@ -636,15 +645,15 @@ module tst_tb_l1 #(
           core_wb_o <= l1_extra_wb[stop][0];
           extra_wb_on = 1'b1;
         end else if (wb_q.size() != 0 && (!wb_second_beat || now >= wb_beat_time) &&
-            (wb_second_beat || !wb_start.exists(wb_q[0]) || now >= wb_start[wb_q[0]]) &&
+            (wb_second_beat || !wb_start.exists(wb_q[0].addr) || now >= wb_start[wb_q[0].addr]) &&
             (fixed_timing || !env::chance(
                 knob_wb_gap
             ))) begin
           core_wb_t beat;
           beat = '0;
-          beat.addr = wb_q[0];
+          beat.addr = wb_q[0].addr;
           beat.last = wb_second_beat;
-          beat.data = wb_data_q[0][(wb_second_beat?BeatBits : 0)+:BeatBits];
+          beat.data = wb_q[0].data[(wb_second_beat?BeatBits : 0)+:BeatBits];
           core_wb_valid_o <= 1'b1;
           core_wb_o <= beat;
         end else begin
@@ -794,7 +803,7 @@ module tst_tb_l1 #(
       default: begin
         if (state_of(addr) == L1_UNIQUE && modified[addr]) begin
           move_to_writeback(addr);
-          while (!aborted && !l1_evict_early[stop] && wb_held.exists(addr)) begin
+          while (!aborted && !l1_evict_early[stop] && wb_held(addr)) begin
             wait_cycle(my_epoch, aborted);
           end
         end else if (state_of(addr) != L1_INVALID) begin
