@@ -982,9 +982,10 @@ package tst_tb_pkg;
       end
     endfunction
 
+    // An unknown bit under the mask fails, because != would let it pass
     static function void compare_reg(int unsigned stop, logic [11:0] offset, logic [31:0] data,
                                      logic [31:0] mask, logic [31:0] expected, string what);
-      if ((data & mask) != (expected & mask)) begin
+      if ((data & mask) !== (expected & mask)) begin
         fail($sformatf(
              "stop %0d %s (offset %h): read %h, expected %h under mask %h",
              stop,

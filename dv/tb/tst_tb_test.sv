@@ -165,6 +165,15 @@ module tst_tb_test #(
         if (!apb_pready_i[apb_stop]) begin
           env::fail($sformatf("APB access to stop %0d offset %h never ready", apb_stop, apb_offset
                     ));
+        end else if (!apb_write && $isunknown({apb_pslverr_i[apb_stop], apb_prdata_i[apb_stop]}))
+        begin
+          env::fail($sformatf(
+                    "APB read of stop %0d offset %h returns unknown bits: %h, PSLVERR %b",
+                    apb_stop,
+                    apb_offset,
+                    apb_prdata_i[apb_stop],
+                    apb_pslverr_i[apb_stop]
+                    ));
         end
         apb_rdata <= apb_prdata_i[apb_stop];
         apb_error <= apb_pslverr_i[apb_stop];
