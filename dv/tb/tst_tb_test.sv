@@ -3166,5 +3166,6 @@ module tst_tb_test #(
   `include "tst_tb_tests_wb_dirty.svh"
   `include "tst_tb_tests_random_wb.svh"
   `include "tst_tb_tests_wb_clear.svh"
+  `include "tst_tb_tests_counters.svh"
 
 endmodule
