@@ -396,6 +396,11 @@ Checks in every test
        return survives) and ``ERR_STATUS`` of every agent reads 0. ``irq_o``
        stays low unless the test expects an error.
      - test
+   * - A completed APB read has no unknown bit in its data or
+       ``apb_pslverr_o``, and a register compare fails on an unknown bit
+       under its mask. Only the second simulator can see such a bit, because
+       Verilator has two states.
+     - test
 
 The reset check starts at the first clock edge with ``rst_ni`` low and skips
 the values sampled at that edge. A flop whose reset net starts low in
@@ -466,6 +471,25 @@ One agent (``dv/top/one_agent``)
      - ``ID``, ``CONFIG`` and ``STOP_ID`` match the build, ``STATUS`` shows
        the walk done, ``ERR_MASK`` reads back, an unmapped offset reads 0 with
        ``apb_pslverr_o``, the hit and miss counters read 1 and clear to 0.
+   * - ``counters_reset``
+     - The seven counters of every agent are read after the first reset and
+       again 40 cycles later. Random traffic on two hot lines is then reset
+       three times, each time a few cycles after one agent has sent another
+       a message, and the counters are read after each walk in the same way.
+       With several agents, all agents also miss on one fresh line in the
+       same cycle (all loads, all stores, then loads and stores, on each
+       ring), and reset is asserted at every cycle from 8 before to 2 after
+       the first hand-on of the stores on ring 0 and of the loads on the last
+       ring. The misses are repeated after the last reset. Also in
+       ``four_agents`` and ``four_agents_one_ring``.
+     - Every counter reads exactly 0 with no unknown bit after each reset and
+       40 cycles later. In the same-cycle misses every request has gone round
+       the ring before the memory stop answers, so no agent can answer from
+       its tags, and counter 3 of each agent must equal the token and data
+       messages the monitor saw it send to other agents (returns and victims
+       go home and are not counted). The test fails if a case is not built
+       that way or no agent hands the line on. With one agent, counter 3
+       reads 0 after eight misses.
    * - ``malformed``
      - The memory stop places a token message with no tokens, a token message
        with P and a data message with 20 tokens on the ring, then a masked
@@ -852,6 +876,10 @@ Four agents (``dv/top/four_agents``)
        saw it take (1 each time), and stop 3 ends with all 16 tokens.
    * - ``apb_after_reset``
      - As in ``one_agent``.
+     - As in ``one_agent``.
+   * - ``counters_reset``
+     - As in ``one_agent``, with the same-cycle misses and the resets around
+       their hand-ons.
      - As in ``one_agent``.
    * - ``dirty_prio_after_downgrade``
      - Stop 1 stores a line from memory and its L1 keeps it written. A read
