@@ -104,7 +104,7 @@ only, and `doc/test_plan.rst` (Running) lists where each directory runs.
 | `make test` | the tests of every `tests.list`, in both simulators or in the one named by `ci_simulator.list` | yes |
 | `make coverage` | merges the line, branch and cover point counts of `make test`'s Verilator runs and checks 90% per unit (`doc/test_plan.rst`, Coverage) | yes |
 | `make formal` | the SymbiYosys proofs in `formal/` (`doc/test_plan.rst`, Formal proofs) | yes |
-| `make mutants` | planted test bugs of `dv/mutants/mutants.tsv` against their units' tests | yes |
+| `make mutants` | planted test bugs of `dv/mutants/mutants.tsv` against their units' tests, or the top-level test named in the row | yes |
 | `make regress` | `make test` plus every `regress.list`, every test in both simulators | no |
 | `make model` | the Murphi models of the protocol and the snoop pipeline | no |
 | `make synth` | full-size synthesis at the slow corner, with the slack of its layout estimate and, beside it, the ideal-clock slack before repair | no |
