@@ -235,6 +235,12 @@ and reports them without failing.
   hand-over to a victim entry, but it did not reproduce the lost token on the
   design before the fix. That fault is reproduced only by the snoop engine's
   bench (`victim_return`).
+- `counters_reset` catches a forward event left pending by reset (mutant
+  m034) through the counters' start-up value: unknown bits in the second
+  simulator, a non-zero count in Verilator from random initial values. Run
+  in Verilator from all-zero initial values, that mutant passed the test,
+  because no case yet resets the agent in the cycle after its MSHRs send on
+  both rings at once.
 - The records of dirty L1 answers in the outbound pool are bounded by the
   probe service's four entries and its answer order, which the
   microarchitecture page states and no assertion across the two units
