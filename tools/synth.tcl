@@ -1,7 +1,8 @@
 # Synthesis and timing of one top at the slow corner
 # Inputs come from the environment: SYNTH_TOP, SYNTH_FILE_LIST, SYNTH_SDC,
 # SYNTH_OUT, SYNTH_LIBS (standard cells first, macros last), SYNTH_DONT_USE
-# and SYNTH_THREADS; SYNTH_DEFINES is optional.
+# and SYNTH_THREADS; SYNTH_DEFINES and SYNTH_PARAMETERS (NAME=VALUE of the
+# top) are optional.
 
 proc file_list {path} {
   set files {}
@@ -32,7 +33,13 @@ if {[info exists ::env(SYNTH_DEFINES)]} {
     lappend defines -define $define
   }
 }
-read_rtl -top $::env(SYNTH_TOP) -ignore_assertions {*}$defines {*}[file_list $::env(SYNTH_FILE_LIST)]
+set parameters {}
+if {[info exists ::env(SYNTH_PARAMETERS)]} {
+  foreach parameter $::env(SYNTH_PARAMETERS) {
+    lappend parameters -parameter $parameter
+  }
+}
+read_rtl -top $::env(SYNTH_TOP) -ignore_assertions {*}$defines {*}$parameters {*}[file_list $::env(SYNTH_FILE_LIST)]
 set_design_rules -same_polarity
 read_sdc $::env(SYNTH_SDC)
 

@@ -36,9 +36,9 @@ pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1) OPENROAD_EXE=$(PN
 # Equivalence of a netlist to its RTL: a flat reference of the RTL, then the
 # job of tools/eqcheck.yaml. The checker refuses inputs in its own folder and
 # paths through links, so each check runs in a real folder with its inputs in
-# in/ below it.
+# in/ below it. The sixth argument gives the top's parameters as NAME=VALUE.
 equiv_reference = gatesyn ref --top $(1) --ignore-assertions --findings $(4).findings $(foreach define,$(2),-D $(define)) \
-  $(foreach lib,$(3),--lib $(lib)) -o $(4) $(5)
+  $(foreach parameter,$(6),-G $(parameter)) $(foreach lib,$(3),--lib $(lib)) -o $(4) $(5)
 EQUIV_JOB := tools/eqcheck.yaml
 EQUIV_CHECK := eqcheck --config
 # The same for a netlist with kept units, one job for each unit and one for
