@@ -7,7 +7,8 @@ module tst_mshr_arbiter #(
   input  logic [        CFG.MSHRS-1:0] req_i,
   input  logic                         advance_i,
   output logic                         valid_o,
-  output logic [$clog2(CFG.MSHRS)-1:0] idx_o
+  output logic [$clog2(CFG.MSHRS)-1:0] idx_o,
+  output logic [        CFG.MSHRS-1:0] onehot_o
 );
 
   import tst_pkg::*;
@@ -16,6 +17,7 @@ module tst_mshr_arbiter #(
   localparam int unsigned IdxBits = $clog2(Entries);
 
   typedef logic [IdxBits-1:0] entry_idx_t;
+  typedef logic [Entries-1:0] entry_mask_t;
 
   entry_idx_t next_q;
   logic [Entries-1:0] upper;
@@ -42,6 +44,28 @@ module tst_mshr_arbiter #(
 
   assign valid_o = |req_i;
   assign idx_o   = upper_any ? upper_idx : lower_idx;
+
+  // The same pick one-hot, entry 0 when nothing is requested, as idx_o has it.
+  // An entry wins when no request comes before it in the turn from the
+  // pointer. The order depends on the pointer alone, so a late request passes
+  // one AND-OR here, and the wide selects behind need no decode of an index.
+  entry_mask_t above;
+  entry_mask_t first;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      above[i] = entry_idx_t'(i) >= next_q;
+    end
+    for (int i = 0; i < Entries; i++) begin
+      entry_mask_t ahead;
+      for (int j = 0; j < Entries; j++) begin
+        ahead[j] = (above[j] && !above[i]) || (above[j] == above[i] && j < i);
+      end
+      first[i] = req_i[i] && (req_i & ahead) == '0;
+    end
+  end
+
+  assign onehot_o = valid_o ? first : entry_mask_t'(1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -87,6 +111,9 @@ module tst_mshr_arbiter #(
   a_grant_requested :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> req_i[idx_o])
   else $error("tst_mshr_arbiter: grant without a request");
+  a_onehot_matches_index :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) onehot_o == entry_mask_t'(1) << idx_o)
+  else $error("tst_mshr_arbiter: one-hot pick and index differ");
   a_advance_with_grant :
   assert property (@(posedge clk_i) disable iff (!rst_ni) advance_i |-> valid_o)
   else $error("tst_mshr_arbiter: advance without a grant");

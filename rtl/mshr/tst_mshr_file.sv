@@ -366,11 +366,13 @@ module tst_mshr_file #(
   logic [Entries-1:0][OwnBits-1:0] own_q;
   logic [Entries-1:0][OwnBits-1:0] own_d;
   queued_group_t [Entries-1:0] group_of;
-  entry_mask_t behind_data;
 
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
+      // The injection reads the queued bits, per ring
+      /* verilator lint_off UNUSEDSIGNAL */
       queued_view_t queue;
+      /* verilator lint_on UNUSEDSIGNAL */
       queued_push_t push;
       queue = queued_i[ring_of[i]];
       push = queued_push_i[ring_of[i]];
@@ -401,7 +403,6 @@ module tst_mshr_file #(
         own_d[i] = own_q[i] + OwnBits'(own_push[i]) - OwnBits'(own_left[i]);
       end
       hold_d[i] = !flipped_d[i] || !drained_d[i] || own_d[i] != '0;
-      behind_data[i] = queue.queued[group_of[i]] && hold_q[i];
     end
   end
 
@@ -439,17 +440,36 @@ module tst_mshr_file #(
     return stage0.valid && stage0.addr == addr;
   endfunction
 
+  // Each entry's line against stage 0 of its own ring, beside the arbiters
+  // rather than behind the multiplexers of their picks
+  entry_mask_t stage0_hit;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      stage0_hit[i] = in_stage0(busy_i[ring_of[i]][0], addr_of[i]);
+    end
+  end
+
   logic [Rings-1:0] inject_valid;
   entry_idx_t [Rings-1:0] inject_idx;
 
   for (genvar r = 0; r < Rings; r++) begin : g_inject
+    entry_mask_t behind_data;
     entry_mask_t req;
     logic pick_valid;
     logic valid;
     entry_idx_t idx;
+    entry_mask_t onehot;
 
     assign inject_valid[r] = valid;
     assign inject_idx[r] = idx;
+
+    // Only entries of this ring ask here, so this ring's queue view serves them all
+    always_comb begin
+      for (int i = 0; i < Entries; i++) begin
+        behind_data[i] = queued_i[r].queued[group_of[i]] && hold_q[i];
+      end
+    end
 
     assign req = inject_req & ~behind_data & ((r == 0) ? ~ring_of : ring_of);
 
@@ -461,17 +481,25 @@ module tst_mshr_file #(
       .req_i    (req),
       .advance_i(valid && req_inject_ready_i[r]),
       .valid_o  (pick_valid),
-      .idx_o    (idx)
+      .idx_o    (idx),
+      .onehot_o (onehot)
     );
 
-    assign valid = pick_valid && !in_stage0(busy_i[r][0], addr_of[idx]);
+    assign valid = pick_valid && (onehot & stage0_hit) == '0;
     assign req_inject_valid_o[r] = valid;
 
     always_comb begin
-      req_inject_o[r]        = '0;
+      mshr_view_t picked;
+      req_inject_o[r] = '0;
+      picked = '0;
+      for (int i = 0; i < Entries; i++) begin
+        if (onehot[i]) begin
+          req_inject_o[r].addr |= addr_of[i];
+          picked |= view[i];
+        end
+      end
       req_inject_o[r].valid  = valid;
-      req_inject_o[r].addr   = addr_of[idx];
-      req_inject_o[r].kind   = view[idx].kind;
+      req_inject_o[r].kind   = picked.kind;
       req_inject_o[r].source = stop_id_i;
     end
   end
@@ -493,6 +521,9 @@ module tst_mshr_file #(
   // ---------------------------------------------------------------------------
   logic tag_valid;
   entry_idx_t tag_idx;
+  entry_mask_t tag_onehot;
+  out_desc_t tag_out;
+  logic tag_stage0;
   logic tag_push;
   logic tag_ring;
   logic tag_fire;
@@ -500,7 +531,6 @@ module tst_mshr_file #(
   logic [Rings-1:0] handon_here;
   logic [Rings-1:0] fwd_valid;
   entry_idx_t [Rings-1:0] fwd_idx;
-  entry_idx_t [Rings-1:0] out_idx;
 
   tst_mshr_arbiter #(
     .CFG(CFG)
@@ -510,14 +540,32 @@ module tst_mshr_file #(
     .req_i    (tag_req),
     .advance_i(tag_fire),
     .valid_o  (tag_valid),
-    .idx_o    (tag_idx)
+    .idx_o    (tag_idx),
+    .onehot_o (tag_onehot)
   );
 
   assign tag_push = push_req[tag_idx];
   assign tag_ring = ring_of[tag_idx];
+  assign tag_stage0 = (tag_onehot & stage0_hit) != '0;
 
+  always_comb begin
+    tag_out = '0;
+    tag_upd_o = '0;
+    for (int i = 0; i < Entries; i++) begin
+      if (tag_onehot[i]) begin
+        tag_out |= push_desc[i];
+        tag_upd_o |= tag_desc[i];
+      end
+    end
+  end
+
+  // The tag winner's push and the forward winner's are selected apart and
+  // joined last, so that the hand-on decision is not behind a wide select
   for (genvar r = 0; r < Rings; r++) begin : g_out
     entry_mask_t req;
+    entry_mask_t onehot;
+    out_desc_t fwd_out;
+    logic fwd_stage0;
 
     assign req = push_req & ~tag_req & ((r == 0) ? ~ring_of : ring_of);
 
@@ -529,25 +577,31 @@ module tst_mshr_file #(
       .req_i    (req),
       .advance_i(out_fire[r] && !handon_here[r]),
       .valid_o  (fwd_valid[r]),
-      .idx_o    (fwd_idx[r])
+      .idx_o    (fwd_idx[r]),
+      .onehot_o (onehot)
     );
 
-    assign handon_here[r] = tag_valid && tag_push && 32'(tag_ring) == r;
-    assign out_idx[r] = handon_here[r] ? tag_idx : fwd_idx[r];
-    assign out_o[r] = push_desc[out_idx[r]];
+    always_comb begin
+      fwd_out = '0;
+      for (int i = 0; i < Entries; i++) begin
+        if (onehot[i]) begin
+          fwd_out |= push_desc[i];
+        end
+      end
+    end
+
+    assign fwd_stage0 = (onehot & stage0_hit) != '0;
+    assign handon_here[r] = tag_valid && (tag_onehot & push_req & ((r == 0) ? ~ring_of : ring_of)) != '0;
+    assign out_o[r] = handon_here[r] ? tag_out : fwd_out;
     // A hand-on's push takes the terms of its tag write from this ring alone,
     // which keeps the other ring's ready and stage 0 off this ring's push
-    assign out_valid_o[r] = (handon_here[r] ? tag_upd_ready_i : fwd_valid[r]) && out_ready_i[r] &&
-        !in_stage0(
-        busy_i[r][0], out_o[r].addr
-    );
+    assign out_valid_o[r] = (handon_here[r] ? tag_upd_ready_i && !tag_stage0 : fwd_valid[r] && !fwd_stage0) &&
+        out_ready_i[r];
     assign out_fire[r] = out_valid_o[r] && out_ready_i[r];
   end
 
-  assign tag_upd_valid_o = tag_valid && tag_upd_ready_i && !in_stage0(
-      busy_i[tag_ring][0], addr_of[tag_idx]
-  ) && (!tag_push || out_ready_i[tag_ring]);
-  assign tag_upd_o = tag_desc[tag_idx];
+  assign tag_upd_valid_o = tag_valid && tag_upd_ready_i && !tag_stage0 &&
+      (!tag_push || out_ready_i[tag_ring]);
   assign tag_fire = tag_upd_valid_o && tag_upd_ready_i;
 
   always_comb begin
@@ -565,8 +619,20 @@ module tst_mshr_file #(
   // ---------------------------------------------------------------------------
   // L1 responses and probes
   // ---------------------------------------------------------------------------
-  entry_idx_t rsp_idx;
+  entry_mask_t rsp_select;
+  line_data_t rsp_line;
   entry_idx_t probe_idx;
+
+  always_comb begin
+    rsp_line = '0;
+    rsp_addr_o = '0;
+    for (int i = 0; i < Entries; i++) begin
+      if (rsp_select[i]) begin
+        rsp_line |= buffer_q[i];
+        rsp_addr_o |= addr_of[i];
+      end
+    end
+  end
 
   tst_mshr_l1 #(
     .CFG       (CFG),
@@ -578,8 +644,8 @@ module tst_mshr_file #(
     .rsp_id_i         (rsp_id),
     .rsp_grant_i      (rsp_grant),
     .rsp_has_data_i   (rsp_has_data),
-    .rsp_idx_o        (rsp_idx),
-    .rsp_line_i       (buffer_q[rsp_idx]),
+    .rsp_select_o     (rsp_select),
+    .rsp_line_i       (rsp_line),
     .rsp_valid_o      (rsp_valid_o),
     .rsp_o            (rsp_o),
     .rsp_ready_i      (rsp_ready_i),
@@ -599,7 +665,6 @@ module tst_mshr_file #(
     .probe_done_kind_o(probe_done_kind)
   );
 
-  assign rsp_addr_o   = addr_of[rsp_idx];
   assign probe_o.addr = addr_of[probe_idx];
   assign probe_o.way  = view[probe_idx].way;
   assign probe_o.tag  = probe_tag_t'(probe_idx);
@@ -609,6 +674,8 @@ module tst_mshr_file #(
   // ---------------------------------------------------------------------------
   logic fill_pick_valid;
   entry_idx_t fill_pick;
+  entry_mask_t fill_onehot;
+  entry_mask_t fill_select;
   logic fill_lock_q;
   entry_idx_t fill_idx_q;
   entry_idx_t fill_idx;
@@ -640,15 +707,28 @@ module tst_mshr_file #(
     .req_i    (fill_req & ~fill_blocked),
     .advance_i(fill_pick_valid && !fill_lock_q),
     .valid_o  (fill_pick_valid),
-    .idx_o    (fill_pick)
+    .idx_o    (fill_pick),
+    .onehot_o (fill_onehot)
   );
 
   assign fill_idx     = fill_lock_q ? fill_idx_q : fill_pick;
+  assign fill_select  = fill_lock_q ? entry_mask_t'(1) << fill_idx_q : fill_onehot;
   assign fill_valid_o = fill_lock_q || fill_pick_valid;
   assign fill_fire    = fill_valid_o && fill_ready_i;
-  assign fill_o.addr  = addr_of[fill_idx];
-  assign fill_o.way   = view[fill_idx].way;
-  assign fill_o.data  = buffer_q[fill_idx];
+
+  always_comb begin
+    mshr_view_t picked;
+    fill_o = '0;
+    picked = '0;
+    for (int i = 0; i < Entries; i++) begin
+      if (fill_select[i]) begin
+        fill_o.addr |= addr_of[i];
+        fill_o.data |= buffer_q[i];
+        picked |= view[i];
+      end
+    end
+    fill_o.way = picked.way;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -672,6 +752,8 @@ module tst_mshr_file #(
   // ---------------------------------------------------------------------------
   logic load_pick_valid;
   entry_idx_t load_pick;
+  entry_mask_t load_onehot;
+  entry_mask_t load_select;
   logic load_lock_q;
   entry_idx_t load_lock_idx_q;
   entry_idx_t load_idx;
@@ -685,14 +767,27 @@ module tst_mshr_file #(
     .req_i    (load_req),
     .advance_i(load_pick_valid && !load_lock_q && !load_busy_q),
     .valid_o  (load_pick_valid),
-    .idx_o    (load_pick)
+    .idx_o    (load_pick),
+    .onehot_o (load_onehot)
   );
 
   assign load_idx     = load_lock_q ? load_lock_idx_q : load_pick;
+  assign load_select  = load_lock_q ? entry_mask_t'(1) << load_lock_idx_q : load_onehot;
   assign load_valid_o = load_lock_q || (load_pick_valid && !load_busy_q);
   assign load_fire    = load_valid_o && load_ready_i;
-  assign load_o.addr  = addr_of[load_idx];
-  assign load_o.way   = view[load_idx].way;
+
+  always_comb begin
+    mshr_view_t picked;
+    load_o = '0;
+    picked = '0;
+    for (int i = 0; i < Entries; i++) begin
+      if (load_select[i]) begin
+        load_o.addr |= addr_of[i];
+        picked |= view[i];
+      end
+    end
+    load_o.way = picked.way;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -15,7 +15,7 @@ module tst_mshr_l1 #(
   input  tst_pkg::core_id_t    [Entries-1:0] rsp_id_i,
   input  tst_pkg::grant_e      [Entries-1:0] rsp_grant_i,
   input  logic                 [Entries-1:0] rsp_has_data_i,
-  output logic                 [IdxBits-1:0] rsp_idx_o,
+  output logic                 [Entries-1:0] rsp_select_o,
   input  tst_pkg::line_data_t                rsp_line_i,
   output logic                               rsp_valid_o,
   output core_rsp_t                          rsp_o,
@@ -40,12 +40,17 @@ module tst_mshr_l1 #(
   import tst_pkg::*;
 
   typedef logic [IdxBits-1:0] entry_idx_t;
+  typedef logic [Entries-1:0] entry_mask_t;
 
   // ---------------------------------------------------------------------------
   // Responses, one whole response at a time
   // ---------------------------------------------------------------------------
-  logic       rsp_pick_valid;
-  entry_idx_t rsp_pick;
+  logic        rsp_pick_valid;
+  entry_idx_t  rsp_pick;
+  entry_mask_t rsp_onehot;
+  core_id_t    rsp_pick_id;
+  grant_e      rsp_pick_grant;
+  logic        rsp_pick_has_data;
   logic       rsp_lock_q;
   entry_idx_t rsp_idx_q;
   logic       rsp_beat_q;
@@ -68,18 +73,36 @@ module tst_mshr_l1 #(
     .req_i    (rsp_req_i),
     .advance_i(rsp_pick_valid && !rsp_lock_q),
     .valid_o  (rsp_pick_valid),
-    .idx_o    (rsp_pick)
+    .idx_o    (rsp_pick),
+    .onehot_o (rsp_onehot)
   );
 
+  // A new response selects by the one-hot pick, because an entry's request
+  // depends on the L1's clear of this cycle
+  always_comb begin
+    logic [$bits(grant_e)-1:0] grant;
+    rsp_pick_id       = '0;
+    grant             = '0;
+    rsp_pick_has_data = 1'b0;
+    for (int i = 0; i < Entries; i++) begin
+      if (rsp_onehot[i]) begin
+        rsp_pick_id |= rsp_id_i[i];
+        grant |= rsp_grant_i[i];
+        rsp_pick_has_data |= rsp_has_data_i[i];
+      end
+    end
+    rsp_pick_grant = grant_e'(grant);
+  end
+
   assign rsp_idx          = rsp_lock_q ? rsp_idx_q : rsp_pick;
+  assign rsp_select_o     = rsp_lock_q ? entry_mask_t'(1) << rsp_idx_q : rsp_onehot;
   assign rsp_beat         = rsp_lock_q && rsp_beat_q;
-  assign rsp_cur_id       = rsp_lock_q ? rsp_id_q : rsp_id_i[rsp_pick];
-  assign rsp_cur_grant    = rsp_lock_q ? rsp_grant_q : rsp_grant_i[rsp_pick];
-  assign rsp_cur_has_data = rsp_lock_q ? rsp_has_data_q : rsp_has_data_i[rsp_pick];
+  assign rsp_cur_id       = rsp_lock_q ? rsp_id_q : rsp_pick_id;
+  assign rsp_cur_grant    = rsp_lock_q ? rsp_grant_q : rsp_pick_grant;
+  assign rsp_cur_has_data = rsp_lock_q ? rsp_has_data_q : rsp_pick_has_data;
   assign rsp_last         = !rsp_cur_has_data || rsp_beat;
   assign rsp_valid_o      = rsp_lock_q || rsp_pick_valid;
   assign rsp_fire         = rsp_valid_o && rsp_ready_i;
-  assign rsp_idx_o        = rsp_idx;
 
   always_comb begin
     rsp_o          = '0;
@@ -135,6 +158,8 @@ module tst_mshr_l1 #(
   probe_kind_e probe_cur_kind;
   logic        probe_fire;
 
+  // The probe's select is narrow and takes the index
+  /* verilator lint_off PINCONNECTEMPTY */
   tst_mshr_arbiter #(
     .CFG(CFG)
   ) u_probe_arbiter (
@@ -143,8 +168,10 @@ module tst_mshr_l1 #(
     .req_i    (probe_req_i),
     .advance_i(probe_pick_valid && !probe_lock_q),
     .valid_o  (probe_pick_valid),
-    .idx_o    (probe_pick)
+    .idx_o    (probe_pick),
+    .onehot_o ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign probe_idx      = probe_lock_q ? probe_idx_q : probe_pick;
   assign probe_cur_kind = probe_lock_q ? probe_kind_q : probe_kind_i[probe_pick];
