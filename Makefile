@@ -71,7 +71,8 @@ VERILATOR_SIM := verilator "$(VERILATOR_COMPILE)" "$(VERILATOR_RUN)" "$(VERILATO
 # The second simulator goes by the name "second" in the test lists and results
 TEST_SIMS := --sim $(VERILATOR_SIM) --sim second "$(SIM_COMPILE)" "$(SIM_RUN)" "$(SIM_ERROR_RE)"
 
-.PHONY: all lint elab test regress coverage formal model synth pnr pnr-small pnr-unit equiv gates mutants mutants-draw
+.PHONY: all lint elab test regress coverage formal model synth pnr pnr-whole pnr-small equiv equiv-whole gates mutants
+.PHONY: mutants-draw
 .PHONY: versions clean FORCE
 
 all: lint elab test
@@ -187,46 +188,84 @@ formal:
 model:
 	$(MAKE) -C model
 
-# Full size by default; SYNTH_TOP, SYNTH_FILES and SYNTH_DEFINES pick another
-# top, file list and build, SYNTH_DIR the output folder
+# Full size by default; SYNTH_TOP, SYNTH_FILES, SYNTH_DEFINES and
+# SYNTH_PARAMETERS pick another top, file list, build and top parameters,
+# SYNTH_DIR the output folder
 SYNTH_TOP ?= tst_l2c
 SYNTH_FILES ?= $(TOP_LIST)
 SYNTH_DEFINES ?=
+SYNTH_PARAMETERS ?=
 SYNTH_DIR ?= $(BUILD)/synth
 
 synth:
 	@mkdir -p $(SYNTH_DIR)
-	SYNTH_TOP=$(SYNTH_TOP) SYNTH_FILE_LIST=$(SYNTH_FILES) SYNTH_DEFINES="$(SYNTH_DEFINES)" SYNTH_SDC=syn/tst_l2c.sdc \
+	SYNTH_TOP=$(SYNTH_TOP) SYNTH_FILE_LIST=$(SYNTH_FILES) SYNTH_DEFINES="$(SYNTH_DEFINES)" \
+	SYNTH_PARAMETERS="$(SYNTH_PARAMETERS)" SYNTH_SDC=syn/tst_l2c.sdc \
 	SYNTH_OUT=$(SYNTH_DIR) SYNTH_LIBS="$(SLOW_CELL_LIBS) $(MACRO_LIBS)" SYNTH_DONT_USE="$(DONT_USE_CELLS)" \
 	SYNTH_THREADS=$(SYNTH_THREADS) $(SYNTH_TOOL) > $(SYNTH_DIR)/synth.log 2>&1 || (tail -20 $(SYNTH_DIR)/synth.log; exit 1)
 	@$(call synth_summary,$(SYNTH_DIR)) | tee $(SYNTH_DIR)/summary.txt
 
-# Layout of the full-size agent: synthesis with the units kept as modules, the
-# flow from syn/config.mk in its own folder, then the table of the flow's
-# reports. PNR_CORES is kept low because the machine is shared.
-PNR_DIR := $(BUILD)/pnr
-PNR_TOP := tst_l2c
-PNR_CORES ?= 5
-PNR_KEEP := tst_ring_stop tst_snoop_engine tst_tag_array tst_data_array tst_mshr_file tst_core_port \
-  tst_evict tst_l2c_regs
-PNR_NETLIST := $(PNR_DIR)/synth/$(PNR_TOP).v
-PNR_RESULTS := $(PNR_DIR)/flow/results/asap7/tst_l2c/base
+# Layout unit by unit. The full size is far past the 40,000 cells that the
+# requirements let one layout take, so make pnr lays out every part of the
+# agent at full size, each in its own folder, from the one config and SDC,
+# then prints one table and fails if any part misses or left no report.
+# ring0 and snoop0 are ring 0's stop and snoop engine, ring1 and snoop1 ring
+# 1's. The top adds wires and a reset synchronizer of two flops.
+PNR_UNITS := snoop0 snoop1 mshr data core tag ring0 ring1 evict regs
+PNR_LAYOUTS ?= $(PNR_UNITS)
+PNR_CORES ?= 2
+PNR_JOBS ?= 3
+layout_unit = $(patsubst %0,%,$(patsubst %1,%,$(1)))
+layout_parameters.ring0 := RING=0
+layout_parameters.ring1 := RING=1
+layout_parameters.snoop0 := RING=0
+layout_parameters.snoop1 := RING=1
+layout_dir = $(BUILD)/pnr_$(1)
+layout_top = $(unit_top.$(call layout_unit,$(1)))
 
 # The table of a layout and the time of each step. Either fails the target
 # when a figure is missing, and the table also when a criterion is not met.
-pnr_table = status=0; python3 syn/pnr_report.py $(1)/flow:$(2) | tee $(1)/table.txt || status=1; \
-  python3 syn/pnr_report.py --steps $(1)/flow:$(2) > $(1)/steps.txt || status=1; exit $$status
+pnr_table = status=0; python3 syn/pnr_report.py $(1) | tee $(2)/table.txt || status=1; \
+  python3 syn/pnr_report.py --steps $(1) > $(2)/steps.txt || status=1; exit $$status
 
 pnr:
-	@mkdir -p $(PNR_DIR)/flow
-	@cat $(TOP_LIST) > $(PNR_DIR)/files.f
-	$(MAKE) --no-print-directory synth SYNTH_TOOL="$(SYNTH_KEPT_TOOL)" SYNTH_KEEP_MODULES="$(PNR_KEEP)" \
-	  SYNTH_FILES=$(PNR_DIR)/files.f SYNTH_DIR=$(PNR_DIR)/synth
-	cd $(PNR_DIR)/flow && $(call pnr_flow,$(CURDIR)/syn/config.mk,$(PNR_CORES)) \
-	  SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_NETLIST) > flow.log 2>&1 || (tail -30 flow.log; exit 1)
-	$(call pnr_table,$(PNR_DIR),tst_l2c)
+	@test -n "$(strip $(PNR_LAYOUTS))" && test -z "$(filter-out $(PNR_UNITS),$(PNR_LAYOUTS))" || \
+	  { echo "PNR_LAYOUTS must name some of: $(PNR_UNITS)"; exit 1; }
+	@mkdir -p $(BUILD)/pnr
+	$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(addprefix pnr-layout-,$(PNR_LAYOUTS)); \
+	  status=$$?; ( $(call pnr_table,$(foreach layout,$(PNR_LAYOUTS),$(call layout_dir,$(layout))/flow:$(layout)),$(BUILD)/pnr) ) \
+	  || status=1; exit $$status
 
-# The 16-set build, flat, as a quicker run of the same flow
+# One part: its own synthesis and layout, the flow's log in flow/flow.log.
+# The flow's make runs serially, because its steps are not safe in parallel.
+pnr-layout-%:
+	@mkdir -p $(call layout_dir,$*)/flow
+	@printf '%s\n' $(PKG) $(LIB) $(call unit_files,$(call layout_unit,$*)) > $(call layout_dir,$*)/files.f
+	$(MAKE) --no-print-directory synth SYNTH_TOP=$(call layout_top,$*) SYNTH_FILES=$(call layout_dir,$*)/files.f \
+	  SYNTH_PARAMETERS="$(layout_parameters.$*)" SYNTH_DIR=$(call layout_dir,$*)/synth
+	cd $(call layout_dir,$*)/flow && MAKEFLAGS= $(call pnr_flow,$(CURDIR)/syn/config.mk,$(PNR_CORES)) \
+	  DESIGN_NAME=$(call layout_top,$*) DESIGN_NICKNAME=$* OPENROAD_HIERARCHICAL=0 \
+	  SYNTH_NETLIST_FILES=$(CURDIR)/$(call layout_dir,$*)/synth/$(call layout_top,$*).v \
+	  > flow.log 2>&1 || (echo "$*: the flow stopped, see $(call layout_dir,$*)/flow/flow.log"; tail -5 flow.log; exit 1)
+
+# The whole agent in one layout, with the units kept as modules, and the
+# 16-set build flat. Neither is a release criterion, and neither has met it.
+WHOLE_DIR := $(BUILD)/pnr_whole
+WHOLE_TOP := tst_l2c
+WHOLE_KEEP := tst_ring_stop tst_snoop_engine tst_tag_array tst_data_array tst_mshr_file tst_core_port \
+  tst_evict tst_l2c_regs
+WHOLE_CORES ?= 5
+
+pnr-whole:
+	@mkdir -p $(WHOLE_DIR)/flow
+	@cat $(TOP_LIST) > $(WHOLE_DIR)/files.f
+	$(MAKE) --no-print-directory synth SYNTH_TOOL="$(SYNTH_KEPT_TOOL)" SYNTH_KEEP_MODULES="$(WHOLE_KEEP)" \
+	  SYNTH_FILES=$(WHOLE_DIR)/files.f SYNTH_DIR=$(WHOLE_DIR)/synth
+	cd $(WHOLE_DIR)/flow && $(call pnr_flow,$(CURDIR)/syn/config.mk,$(WHOLE_CORES)) OPENROAD_HIERARCHICAL=1 \
+	  CORE_UTILIZATION=40 SYNTH_NETLIST_FILES=$(CURDIR)/$(WHOLE_DIR)/synth/$(WHOLE_TOP).v > flow.log 2>&1 \
+	  || (tail -30 flow.log; exit 1)
+	$(call pnr_table,$(WHOLE_DIR)/flow:tst_l2c,$(WHOLE_DIR))
+
 SMALL_DIR := $(BUILD)/pnr_small
 SMALL_TOP := tst_l2c_build
 SMALL_BUILD := BuildSmall
@@ -236,68 +275,56 @@ pnr-small:
 	@{ cat $(TOP_LIST); echo lint/tst_l2c_builds_pkg.sv; echo lint/tst_l2c_build.sv; } > $(SMALL_DIR)/files.f
 	$(MAKE) --no-print-directory synth SYNTH_TOP=$(SMALL_TOP) SYNTH_FILES=$(SMALL_DIR)/files.f \
 	  SYNTH_DEFINES=TST_L2C_BUILD=$(SMALL_BUILD) SYNTH_DIR=$(SMALL_DIR)/synth
-	cd $(SMALL_DIR)/flow && $(call pnr_flow,$(CURDIR)/syn/config.mk,$(PNR_CORES)) DESIGN_NAME=$(SMALL_TOP) \
-	  DESIGN_NICKNAME=tst_l2c_small OPENROAD_HIERARCHICAL=0 CORE_UTILIZATION=45 \
+	cd $(SMALL_DIR)/flow && $(call pnr_flow,$(CURDIR)/syn/config.mk,$(WHOLE_CORES)) DESIGN_NAME=$(SMALL_TOP) \
+	  DESIGN_NICKNAME=tst_l2c_small CORE_UTILIZATION=45 \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/$(SMALL_DIR)/synth/$(SMALL_TOP).v > flow.log 2>&1 || (tail -30 flow.log; exit 1)
-	$(call pnr_table,$(SMALL_DIR),tst_l2c_small)
+	$(call pnr_table,$(SMALL_DIR)/flow:tst_l2c_small,$(SMALL_DIR))
 
-# One unit at full size, in its own folder: make pnr-unit UNIT=ring
-UNIT ?=
-UNIT_DIR := $(BUILD)/pnr_$(UNIT)
-# Low, because a unit's die is sized by its ports rather than its cells
-UNIT_UTILIZATION ?= 20
-
-pnr-unit:
-	@test -n "$(unit_top.$(UNIT))" || { echo "UNIT must name one of: $(UNITS)"; exit 1; }
-	@mkdir -p $(UNIT_DIR)/flow
-	@printf '%s\n' $(PKG) $(LIB) $(call unit_files,$(UNIT)) > $(UNIT_DIR)/files.f
-	$(MAKE) --no-print-directory synth SYNTH_TOP=$(unit_top.$(UNIT)) SYNTH_FILES=$(UNIT_DIR)/files.f \
-	  SYNTH_DIR=$(UNIT_DIR)/synth
-	cd $(UNIT_DIR)/flow && $(call pnr_flow,$(CURDIR)/syn/config.mk,$(PNR_CORES)) DESIGN_NAME=$(unit_top.$(UNIT)) \
-	  DESIGN_NICKNAME=$(UNIT) OPENROAD_HIERARCHICAL=0 CORE_UTILIZATION=$(UNIT_UTILIZATION) SYNTH_NETLIST_FILES=$(CURDIR)/$(UNIT_DIR)/synth/$(unit_top.$(UNIT)).v \
-	  > flow.log 2>&1 || (tail -30 flow.log; exit 1)
-	$(call pnr_table,$(UNIT_DIR),$(UNIT))
-
-# Equivalence of the routed full-size netlist to its RTL, unit by unit with the
-# synthesis stages as hints: each kept unit against its own RTL, then the top's
-# glue with the units as boxes. EQUIV_NETLIST picks another netlist with the
-# same modules, such as the synthesized one, EQUIV_PARTS some of the parts
-# (top is the glue), and UNIT a unit laid out alone by make pnr-unit.
+# Equivalence of every routed part of make pnr to its own RTL, with the
+# synthesis stages as hints, one job each in build/equiv_<part>. EQUIV_LAYOUTS
+# picks some parts, EQUIV_NETLIST another netlist of one part.
 EQUIV_THREADS ?= 2
 EQUIV_BUDGET ?= 3600
-EQUIV_UNITS := regs=u_regs data=u_data_array tag=u_tag_array core=u_core_port evict=u_evict mshr=u_mshr_file \
+EQUIV_JOBS ?= 2
+EQUIV_LAYOUTS ?= $(PNR_LAYOUTS)
+equiv_netlist = $(or $(EQUIV_NETLIST),$(call layout_dir,$(1))/flow/results/asap7/$(1)/base/6_final.v)
+
+equiv:
+	$(MAKE) --no-print-directory -k -j $(EQUIV_JOBS) $(addprefix equiv-layout-,$(EQUIV_LAYOUTS)); status=$$?; \
+	  for layout in $(EQUIV_LAYOUTS); do printf '%-8s %s\n' $$layout "$$(tail -1 $(BUILD)/equiv_$$layout/result.txt 2>/dev/null \
+	  || echo 'no result')"; done; exit $$status
+
+equiv-layout-%:
+	@test -f $(call equiv_netlist,$*) || { echo "$*: no netlist $(call equiv_netlist,$*), run the layout first" \
+	  | tee $(BUILD)/equiv_$*.missing; exit 1; }
+	@rm -rf $(BUILD)/equiv_$*; mkdir -p $(BUILD)/equiv_$*/in
+	$(call equiv_reference,$(call layout_top,$*),SYNTHESIS,$(SLOW_CELL_LIBS) $(MACRO_LIBS), \
+	  $(BUILD)/equiv_$*/in/ref.v,$$(cat $(call layout_dir,$*)/files.f),$(layout_parameters.$*)) \
+	  > $(BUILD)/equiv_$*/ref.log 2>&1 || (tail -20 $(BUILD)/equiv_$*/ref.log; exit 1)
+	cp $(call equiv_netlist,$*) $(BUILD)/equiv_$*/in/netlist.v
+	cp -r $(call layout_dir,$*)/synth/stages $(BUILD)/equiv_$*/in/stages
+	sed -e 's|@REF_TOP@|$(call layout_top,$*)|' -e 's|@NETLIST_TOP@|$(call layout_top,$*)|' -e 's|@THREADS@|$(EQUIV_THREADS)|' \
+	  -e 's|@BUDGET@|$(EQUIV_BUDGET)|' -e "s|@LIBS@|$$(printf "'%s', " $(SLOW_CELL_LIBS) $(MACRO_LIBS) | sed 's/, $$//')|" \
+	  $(EQUIV_JOB) > $(BUILD)/equiv_$*/job.yaml
+	cd $(BUILD)/equiv_$* && $(EQUIV_CHECK) job.yaml > run.log 2>&1; status=$$?; \
+	  echo "equivalence exit $$status" > result.txt; echo "$*: equivalence exit $$status"; exit $$status
+
+# The whole agent's routed netlist, unit by unit: each kept unit against its
+# own RTL, then the top's glue with the units as boxes. EQUIV_PARTS picks some
+# parts (top is the glue).
+WHOLE_EQUIV_UNITS := regs=u_regs data=u_data_array tag=u_tag_array core=u_core_port evict=u_evict mshr=u_mshr_file \
   ring0=g_ring[0].g_present.u_ring_stop:RING=0 ring1=g_ring[1].g_present.u_ring_stop:RING=1 \
   snoop0=g_ring[0].g_present.u_snoop_engine:RING=0 snoop1=g_ring[1].g_present.u_snoop_engine:RING=1
 EQUIV_PARTS ?=
-ifeq ($(UNIT),)
-EQUIV_NETLIST ?= $(PNR_RESULTS)/6_final.v
-EQUIV_DIR ?= $(BUILD)/equiv
-else
-EQUIV_TOP := $(unit_top.$(UNIT))
-EQUIV_NETLIST ?= $(UNIT_DIR)/flow/results/asap7/$(UNIT)/base/6_final.v
-EQUIV_DIR ?= $(BUILD)/equiv_$(UNIT)
-endif
 
-equiv:
-	@test -f $(EQUIV_NETLIST) || { echo "no netlist $(EQUIV_NETLIST), run the layout first"; exit 1; }
-ifeq ($(UNIT),)
-	@test -f $(PNR_DIR)/files.f || { echo "no $(PNR_DIR)/files.f, run make pnr first"; exit 1; }
-	$(EQUIV_BY_UNIT) --netlist $(EQUIV_NETLIST) --top $(PNR_TOP) --files $(PNR_DIR)/files.f \
-	  $(foreach lib,$(SLOW_CELL_LIBS) $(MACRO_LIBS),--lib $(lib)) --stages $(PNR_DIR)/synth/stages \
-	  --job $(EQUIV_JOB) --out $(EQUIV_DIR) --keep $(PNR_KEEP) $(addprefix --part=,$(EQUIV_UNITS)) \
+equiv-whole:
+	@test -f $(or $(EQUIV_NETLIST),$(WHOLE_DIR)/flow/results/asap7/tst_l2c/base/6_final.v) || \
+	  { echo "no routed netlist, run make pnr-whole first"; exit 1; }
+	$(EQUIV_BY_UNIT) --netlist $(or $(EQUIV_NETLIST),$(WHOLE_DIR)/flow/results/asap7/tst_l2c/base/6_final.v) \
+	  --top $(WHOLE_TOP) --files $(WHOLE_DIR)/files.f \
+	  $(foreach lib,$(SLOW_CELL_LIBS) $(MACRO_LIBS),--lib $(lib)) --stages $(WHOLE_DIR)/synth/stages \
+	  --job $(EQUIV_JOB) --out $(BUILD)/equiv_whole --keep $(WHOLE_KEEP) $(addprefix --part=,$(WHOLE_EQUIV_UNITS)) \
 	  $(if $(EQUIV_PARTS),--only $(EQUIV_PARTS)) --threads $(EQUIV_THREADS) --budget $(EQUIV_BUDGET)
-else
-	@rm -rf $(EQUIV_DIR); mkdir -p $(EQUIV_DIR)/in
-	$(call equiv_reference,$(EQUIV_TOP),SYNTHESIS,$(SLOW_CELL_LIBS) $(MACRO_LIBS), \
-	  $(EQUIV_DIR)/in/ref.v,$$(cat $(UNIT_DIR)/files.f)) > $(EQUIV_DIR)/ref.log 2>&1 || (tail -20 $(EQUIV_DIR)/ref.log; exit 1)
-	cp $(EQUIV_NETLIST) $(EQUIV_DIR)/in/netlist.v
-	cp -r $(UNIT_DIR)/synth/stages $(EQUIV_DIR)/in/stages
-	sed -e 's|@REF_TOP@|$(EQUIV_TOP)|' -e 's|@NETLIST_TOP@|$(EQUIV_TOP)|' -e 's|@THREADS@|$(EQUIV_THREADS)|' \
-	  -e 's|@BUDGET@|$(EQUIV_BUDGET)|' -e "s|@LIBS@|$$(printf "'%s', " $(SLOW_CELL_LIBS) $(MACRO_LIBS) | sed 's/, $$//')|" \
-	  $(EQUIV_JOB) > $(EQUIV_DIR)/job.yaml
-	cd $(EQUIV_DIR) && $(EQUIV_CHECK) job.yaml > run.log 2>&1; status=$$?; tail -5 run.log; \
-	  echo "equivalence exit $$status"; exit $$status
-endif
 
 # Gate-level run of a full-size netlist, by default that of make synth: one
 # top-level test, with every control output checked for unknowns after a reset

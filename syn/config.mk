@@ -1,5 +1,5 @@
-# Place and route on ASAP7 under OpenROAD-flow-scripts: the full-size agent by
-# default, the 16-set build or one unit when DESIGN_NAME names it
+# Place and route on ASAP7 under OpenROAD-flow-scripts: one unit of the agent
+# at full size, named by DESIGN_NAME and DESIGN_NICKNAME, or the whole agent
 SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 
 export PLATFORM = asap7
@@ -7,7 +7,7 @@ export DESIGN_NAME ?= tst_l2c
 export DESIGN_NICKNAME ?= tst_l2c
 
 # The netlist comes from our own synthesis, so the flow's Yosys step only copies it
-export SYNTH_NETLIST_FILES ?= $(SYN_DIR)/../build/pnr/synth/$(DESIGN_NAME).v
+export SYNTH_NETLIST_FILES ?= $(SYN_DIR)/../build/pnr_$(DESIGN_NICKNAME)/synth/$(DESIGN_NAME).v
 export SDC_FILE = $(SYN_DIR)/tst_l2c.sdc
 
 # RAM macros
@@ -24,6 +24,14 @@ export MACRO_PLACE_HALO ?= 12 4
 # Macros stay this far inside the core, clear of the pins on the die edge
 export MACRO_EDGE_CLEARANCE ?= 25
 
+# The register files of the snoop engines (snoop0, snoop1) and of the tag
+# array are moved off the via tracks at their pin edges by
+# syn/macro_pin_tracks.tcl. The first layouts left 204 of the snoop engine's
+# 210 router violations and most of the tag array's 4,306 there.
+ifneq ($(filter snoop% tag,$(DESIGN_NICKNAME)),)
+export POST_MACRO_PLACE_TCL = $(SYN_DIR)/macro_pin_tracks.tcl
+endif
+
 # Slow corner for setup, fast corner for hold. The macros have one Liberty
 # view each, which serves both corners.
 export CORNER = WC
@@ -36,12 +44,19 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # platform sets its own hook later, which that file sources.
 override export PLATFORM_TCL = $(SYN_DIR)/corner_modes.tcl
 
-# The units of the full size stay modules through the layout, so that the
-# routed netlist can be proved unit by unit
-export OPENROAD_HIERARCHICAL ?= 1
+# The whole agent's layout keeps its units as modules, so that its routed
+# netlist can be proved unit by unit
+export OPENROAD_HIERARCHICAL ?= 0
 
-# Floorplan
-export CORE_UTILIZATION ?= 40
+# Floorplan. A unit's die is sized by its ports rather than its cells (the
+# ring stop has 4,629 pins), hence the low utilization.
+export CORE_UTILIZATION ?= 20
+
+# The MSHR file has six times the ring stop's cell area for a third more
+# pins, and its paths from port to port need the shorter wires of a denser die
+ifeq ($(DESIGN_NICKNAME),mshr)
+export CORE_UTILIZATION = 40
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON ?= 0.10
