@@ -689,7 +689,7 @@ Rows marked open are listed in the README's known issues.
      - Port budgets that close over one link: the sender's launch share, the
        wire and the receiver's capture share add up to the period less the
        uncertainty (physical page, Constraints).
-     - ``make synth``, ``make pnr-unit UNIT=ring``, ``make pnr``
+     - ``make synth``, ``make pnr``
    * - F46
      - The slow and fast corners were timed in one mode, so the port clock
        that follows our tree took one latency for both. At the fast corner
@@ -699,7 +699,7 @@ Rows marked open are listed in the README's known issues.
      - serious
      - Each corner is timed in a mode of its own, so the port clock takes
        that corner's tree latency.
-     - ``make pnr-unit UNIT=ring``, ``make pnr``
+     - ``make pnr``
    * - F47
      - A data message with P decided while the L1 still held the line written
        left clean when the L1's writeback landed before the message's own
