@@ -57,6 +57,12 @@ export CORE_UTILIZATION ?= 20
 ifeq ($(DESIGN_NICKNAME),mshr)
 export CORE_UTILIZATION = 40
 endif
+
+# The same holds for the snoop engines, whose paths from port to port gained
+# about 150 ps at 40% and 55% against 20%
+ifneq ($(filter snoop%,$(DESIGN_NICKNAME)),)
+export CORE_UTILIZATION = 50
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON ?= 0.10
