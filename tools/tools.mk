@@ -30,6 +30,10 @@ TOOL_VERSIONS := poppy --version; gatesyn --version; laypnr -version; eqcheck --
 # so that kept modules keep their ports through repair, for the proof unit by
 # unit. PNR_KEEP_MODULES=1 on the flow's command line does not set it.
 PNR_ROUTER := /usr/local/bin/laypnr
+
+# Static timing of a netlist by a Tcl script of OpenROAD commands, as the
+# port budgets take it
+BUDGET_TIMER := $(PNR_ROUTER) -exit
 pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1) OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(2) \
   PRE_CTS_TCL=$(CURDIR)/tools/port_clock.tcl POST_SYNTH_TCL=$(CURDIR)/tools/keep_module_ports.tcl
 
