@@ -71,7 +71,7 @@ VERILATOR_SIM := verilator "$(VERILATOR_COMPILE)" "$(VERILATOR_RUN)" "$(VERILATO
 # The second simulator goes by the name "second" in the test lists and results
 TEST_SIMS := --sim $(VERILATOR_SIM) --sim second "$(SIM_COMPILE)" "$(SIM_RUN)" "$(SIM_ERROR_RE)"
 
-.PHONY: all lint elab test regress coverage formal model synth pnr pnr-whole pnr-small equiv equiv-whole gates mutants
+.PHONY: all lint elab test regress coverage formal model synth budgets pnr pnr-whole pnr-small equiv equiv-whole gates mutants
 .PHONY: mutants-draw
 .PHONY: versions clean FORCE
 
@@ -241,12 +241,32 @@ pnr:
 pnr-layout-%:
 	@mkdir -p $(call layout_dir,$*)/flow
 	@printf '%s\n' $(PKG) $(LIB) $(call unit_files,$(call layout_unit,$*)) > $(call layout_dir,$*)/files.f
-	$(MAKE) --no-print-directory synth SYNTH_TOP=$(call layout_top,$*) SYNTH_FILES=$(call layout_dir,$*)/files.f \
-	  SYNTH_PARAMETERS="$(layout_parameters.$*)" SYNTH_DIR=$(call layout_dir,$*)/synth
+	UNIT_BUDGETS=$(CURDIR)/syn/budgets/$*.sdc $(MAKE) --no-print-directory synth SYNTH_TOP=$(call layout_top,$*) \
+	  SYNTH_FILES=$(call layout_dir,$*)/files.f SYNTH_PARAMETERS="$(layout_parameters.$*)" SYNTH_DIR=$(call layout_dir,$*)/synth
 	cd $(call layout_dir,$*)/flow && MAKEFLAGS= $(call pnr_flow,$(CURDIR)/syn/config.mk,$(PNR_CORES)) \
 	  DESIGN_NAME=$(call layout_top,$*) DESIGN_NICKNAME=$* OPENROAD_HIERARCHICAL=0 \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/$(call layout_dir,$*)/synth/$(call layout_top,$*).v \
 	  > flow.log 2>&1 || (echo "$*: the flow stopped, see $(call layout_dir,$*)/flow/flow.log"; tail -5 flow.log; exit 1)
+
+# Port budgets of the units: the whole agent is synthesized with its units
+# kept and timed, every link between two units is split between sender and
+# receiver, and syn/budgets gets one file of port delays for each layout.
+# The files are committed, so make pnr needs no run of this.
+BUDGET_DIR := $(BUILD)/budgets
+BUDGET_UNITS := ring0=g_ring[0].g_present.u_ring_stop ring1=g_ring[1].g_present.u_ring_stop \
+  snoop0=g_ring[0].g_present.u_snoop_engine snoop1=g_ring[1].g_present.u_snoop_engine mshr=u_mshr_file \
+  data=u_data_array core=u_core_port tag=u_tag_array evict=u_evict regs=u_regs
+
+budgets:
+	@mkdir -p $(BUDGET_DIR)
+	@cat $(TOP_LIST) > $(BUDGET_DIR)/files.f
+	$(MAKE) --no-print-directory synth SYNTH_TOOL="$(SYNTH_KEPT_TOOL)" SYNTH_KEEP_MODULES="$(WHOLE_KEEP)" \
+	  SYNTH_FILES=$(BUDGET_DIR)/files.f SYNTH_DIR=$(BUDGET_DIR)/synth
+	UNIT_BUDGETS= BUDGET_LEFS="$(ASAP7_LEFS)" BUDGET_LIBS="$(SLOW_CELL_LIBS) $(MACRO_LIBS)" \
+	  BUDGET_NETLIST=$(BUDGET_DIR)/synth/$(WHOLE_TOP).v BUDGET_SDC=syn/tst_l2c.sdc BUDGET_OUT=$(BUDGET_DIR) \
+	  $(BUDGET_TIMER) syn/port_budgets.tcl > $(BUDGET_DIR)/timing.log 2>&1 || (tail -20 $(BUDGET_DIR)/timing.log; exit 1)
+	python3 syn/port_budgets.py --timing $(BUDGET_DIR) --out syn/budgets --detail $(BUDGET_DIR)/links.tsv \
+	  --origin "the RTL of commit $$(git rev-parse --short HEAD)" $(addprefix --unit ,$(BUDGET_UNITS))
 
 # The whole agent in one layout, with the units kept as modules, and the
 # 16-set build flat. Neither is a release criterion, and neither has met it.

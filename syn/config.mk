@@ -10,6 +10,9 @@ export DESIGN_NICKNAME ?= tst_l2c
 export SYNTH_NETLIST_FILES ?= $(SYN_DIR)/../build/pnr_$(DESIGN_NICKNAME)/synth/$(DESIGN_NAME).v
 export SDC_FILE = $(SYN_DIR)/tst_l2c.sdc
 
+# A unit laid out alone takes the port budgets of its place in the agent
+export UNIT_BUDGETS = $(wildcard $(SYN_DIR)/budgets/$(DESIGN_NICKNAME).sdc)
+
 # RAM macros
 MACRO_NAMES := $(shell sed -n 's/^module \(fake[a-z0-9_]*\).*/\1/p' $(SYN_DIR)/asap7_macros.sv)
 export ADDITIONAL_LEFS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(macro).lef)

@@ -34,10 +34,9 @@ set local_capture 1240
 set l1_wire 100
 set bridge_wire 300
 
-# Ports with no neighbour below keep a third of the cycle each way: rst_ni,
-# which reaches only the two flops of the reset synchronizer, so that their
-# recovery and removal checks stay timed, and the ports of a unit laid out
-# alone that face other units
+# Ports with no budget below keep a third of the cycle each way. Of the
+# agent's own ports that is rst_ni, which reaches only the two flops of the
+# reset synchronizer, so that their recovery and removal checks stay timed.
 set data_inputs [delete_from_list [all_inputs] $clock_port]
 set_input_delay -clock clk_ports -max [expr {0.33 * $clock_period}] $data_inputs
 set_output_delay -clock clk_ports -max [expr {0.33 * $clock_period}] [all_outputs]
@@ -64,12 +63,17 @@ if {[llength $bridge_inputs] > 0} {
   set_output_delay -clock clk_ports -max [expr {$bridge_wire + $local_capture}] $bridge_outputs
 }
 
-# The ring stop alone has two inputs that are register outputs at the top and
-# reach the ring outputs through a gate: rst_ni from the reset synchronizer
-# and data_payload_i from the data array's output register. They get the
-# clock-to-output of a flop and the wire across the die.
-if {[llength [get_ports -quiet data_payload_i*]] > 0} {
-  set_input_delay -clock clk_ports -max 400 [get_ports {rst_ni data_payload_i*}]
+# Ports between units
+# A unit laid out alone takes the budgets of its place in the agent from the
+# file that UNIT_BUDGETS names, which make budgets writes. Over every link
+# between two units the sender's output delay and the receiver's input delay
+# add up to the cycle less the uncertainty and 100 ps of wire, so no path
+# across units gets more than one cycle. A unit's rst_ni comes from a flop
+# of the reset synchronizer and gets its clock-to-output and the wire across
+# the die.
+if {[info exists ::env(UNIT_BUDGETS)] && $::env(UNIT_BUDGETS) ne ""} {
+  set_input_delay -clock clk_ports -max 400 [get_ports rst_ni]
+  source $::env(UNIT_BUDGETS)
 }
 
 # Every input arrives no sooner than 30 ps after the edge, and every receiver
