@@ -72,7 +72,7 @@ VERILATOR_SIM := verilator "$(VERILATOR_COMPILE)" "$(VERILATOR_RUN)" "$(VERILATO
 TEST_SIMS := --sim $(VERILATOR_SIM) --sim second "$(SIM_COMPILE)" "$(SIM_RUN)" "$(SIM_ERROR_RE)"
 
 .PHONY: all lint elab test regress coverage formal model synth budgets pnr pnr-whole pnr-small equiv equiv-whole gates mutants
-.PHONY: mutants-draw
+.PHONY: mutants-draw check-budgets check-budgets-test
 .PHONY: versions clean FORCE
 
 all: lint elab test
@@ -299,6 +299,29 @@ pnr-small:
 	  DESIGN_NICKNAME=tst_l2c_small CORE_UTILIZATION=45 \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/$(SMALL_DIR)/synth/$(SMALL_TOP).v > flow.log 2>&1 || (tail -30 flow.log; exit 1)
 	$(call pnr_table,$(SMALL_DIR)/flow:tst_l2c_small,$(SMALL_DIR))
+
+# Port budgets of the unit layouts against the agent's netlist with its units
+# kept, by default that of make budgets. Over every link between units the
+# sender's output delay and the receiver's input delay must leave one cycle
+# to sender, wire and receiver together, and a unit port wired to an agent
+# port must be as tight as the agent's. The check keeps its own list of
+# layouts rather than BUDGET_UNITS, so that a wrong entry there shows.
+# check-budgets-test runs the checker on a made-up agent of two units, once
+# with budgets that close and once with each kind of open one.
+CHECK_NETLIST ?= $(BUDGET_DIR)/synth/$(WHOLE_TOP).v
+CHECK_BUDGETS ?= syn/budgets
+CHECK_LAYOUTS := ring0=g_ring[0].g_present.u_ring_stop ring1=g_ring[1].g_present.u_ring_stop \
+  snoop0=g_ring[0].g_present.u_snoop_engine snoop1=g_ring[1].g_present.u_snoop_engine mshr=u_mshr_file \
+  data=u_data_array core=u_core_port tag=u_tag_array evict=u_evict regs=u_regs
+
+check-budgets:
+	@test -f $(CHECK_NETLIST) || { echo "no netlist $(CHECK_NETLIST): run make budgets, or name one in CHECK_NETLIST"; \
+	  exit 1; }
+	python3 syn/check_budgets.py --netlist $(CHECK_NETLIST) --sdc syn/tst_l2c.sdc --budgets $(CHECK_BUDGETS) \
+	  $(addprefix --liberty ,$(SLOW_CELL_LIBS)) $(foreach pair,$(CHECK_LAYOUTS),'$(pair)')
+
+check-budgets-test:
+	python3 syn/test_check_budgets.py
 
 # Equivalence of every routed part of make pnr to its own RTL, with the
 # synthesis stages as hints, one job each in build/equiv_<part>. EQUIV_LAYOUTS

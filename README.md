@@ -110,9 +110,11 @@ only, and `doc/test_plan.rst` (Running) lists where each directory runs.
 | `make synth` | full-size synthesis at the slow corner, with the slack of its layout estimate and, beside it, the ideal-clock slack before repair | no |
 | `make pnr`, `make pnr-small`, `make pnr-unit UNIT=...` | synthesis and layout of the full-size agent with its 84 macros, of the 16-set build, or of one unit alone, then the table of the layout's reports (`doc/physical.rst`) | no |
 | `make equiv` | the routed full-size netlist against its RTL, one unit at a time | no |
+| `make check-budgets` | the port budgets of the unit layouts (`syn/budgets`) against the agent's netlist with its units kept: on every link between units the sender's output delay and the receiver's input delay add up to at least 3,040 ps (the cycle less uncertainty, plus 100 ps of wire), a unit port wired to an agent port is as tight as the agent's, and every unit port has its max delay and the SDC's min delay | no |
+| `make check-budgets-test` | that check on a made-up agent of two units, which must pass with budgets that close and fail with each kind of open one | yes |
 | `make gates` | a top-level test on a full-size netlist (that of `make synth`, or `GATE_NETLIST`), started from unknown values | no |
 
-`.ci/run` installs what it needs and runs the six CI targets. The tools behind
+`.ci/run` installs what it needs and runs the seven CI targets. The tools behind
 each target are listed in `tools/README.rst`.
 
 ## Measured results
