@@ -209,9 +209,13 @@ synth:
 # requirements let one layout take, so make pnr lays out every part of the
 # agent at full size, each in its own folder, from the one config and SDC,
 # then prints one table and fails if any part misses or left no report.
+# Before the layouts it checks the port budgets against the whole agent's
+# netlist, which it synthesizes when the RTL is newer.
 # ring0 and snoop0 are ring 0's stop and snoop engine, ring1 and snoop1 ring
 # 1's. The top adds wires and a reset synchronizer of two flops.
 PNR_UNITS := snoop0 snoop1 mshr data core tag ring0 ring1 evict regs
+BUDGET_DIR := $(BUILD)/budgets
+BUDGET_NETLIST := $(BUDGET_DIR)/synth/tst_l2c.v
 PNR_LAYOUTS ?= $(PNR_UNITS)
 PNR_CORES ?= 2
 PNR_JOBS ?= 3
@@ -228,9 +232,10 @@ layout_top = $(unit_top.$(call layout_unit,$(1)))
 pnr_table = status=0; python3 syn/pnr_report.py $(1) | tee $(2)/table.txt || status=1; \
   python3 syn/pnr_report.py --steps $(1) > $(2)/steps.txt || status=1; exit $$status
 
-pnr:
+pnr: $(BUDGET_NETLIST)
 	@test -n "$(strip $(PNR_LAYOUTS))" && test -z "$(filter-out $(PNR_UNITS),$(PNR_LAYOUTS))" || \
 	  { echo "PNR_LAYOUTS must name some of: $(PNR_UNITS)"; exit 1; }
+	$(MAKE) --no-print-directory check-budgets
 	@mkdir -p $(BUILD)/pnr
 	$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(addprefix pnr-layout-,$(PNR_LAYOUTS)); \
 	  status=$$?; ( $(call pnr_table,$(foreach layout,$(PNR_LAYOUTS),$(call layout_dir,$(layout))/flow:$(layout)),$(BUILD)/pnr) ) \
@@ -252,21 +257,23 @@ pnr-layout-%:
 # kept and timed, every link between two units is split between sender and
 # receiver, and syn/budgets gets one file of port delays for each layout.
 # The files are committed, so make pnr needs no run of this.
-BUDGET_DIR := $(BUILD)/budgets
 BUDGET_UNITS := ring0=g_ring[0].g_present.u_ring_stop ring1=g_ring[1].g_present.u_ring_stop \
   snoop0=g_ring[0].g_present.u_snoop_engine snoop1=g_ring[1].g_present.u_snoop_engine mshr=u_mshr_file \
   data=u_data_array core=u_core_port tag=u_tag_array evict=u_evict regs=u_regs
 
-budgets:
+$(BUDGET_NETLIST): $(shell cat $(TOP_LIST)) $(TOP_LIST) syn/tst_l2c.sdc
 	@mkdir -p $(BUDGET_DIR)
 	@cat $(TOP_LIST) > $(BUDGET_DIR)/files.f
-	$(MAKE) --no-print-directory synth SYNTH_TOOL="$(SYNTH_KEPT_TOOL)" SYNTH_KEEP_MODULES="$(WHOLE_KEEP)" \
+	UNIT_BUDGETS= $(MAKE) --no-print-directory synth SYNTH_TOOL="$(SYNTH_KEPT_TOOL)" SYNTH_KEEP_MODULES="$(WHOLE_KEEP)" \
 	  SYNTH_FILES=$(BUDGET_DIR)/files.f SYNTH_DIR=$(BUDGET_DIR)/synth
+
+budgets: $(BUDGET_NETLIST)
 	UNIT_BUDGETS= BUDGET_LEFS="$(ASAP7_LEFS)" BUDGET_LIBS="$(SLOW_CELL_LIBS) $(MACRO_LIBS)" \
-	  BUDGET_NETLIST=$(BUDGET_DIR)/synth/$(WHOLE_TOP).v BUDGET_SDC=syn/tst_l2c.sdc BUDGET_OUT=$(BUDGET_DIR) \
+	  BUDGET_NETLIST=$(BUDGET_NETLIST) BUDGET_SDC=syn/tst_l2c.sdc BUDGET_OUT=$(BUDGET_DIR) \
 	  $(BUDGET_TIMER) syn/port_budgets.tcl > $(BUDGET_DIR)/timing.log 2>&1 || (tail -20 $(BUDGET_DIR)/timing.log; exit 1)
 	python3 syn/port_budgets.py --timing $(BUDGET_DIR) --out syn/budgets --detail $(BUDGET_DIR)/links.tsv \
 	  --origin "the RTL of commit $$(git rev-parse --short HEAD)" $(addprefix --unit ,$(BUDGET_UNITS))
+	$(MAKE) --no-print-directory check-budgets
 
 # The whole agent in one layout, with the units kept as modules, and the
 # 16-set build flat. Neither is a release criterion, and neither has met it.
@@ -308,7 +315,7 @@ pnr-small:
 # layouts rather than BUDGET_UNITS, so that a wrong entry there shows.
 # check-budgets-test runs the checker on a made-up agent of two units, once
 # with budgets that close and once with each kind of open one.
-CHECK_NETLIST ?= $(BUDGET_DIR)/synth/$(WHOLE_TOP).v
+CHECK_NETLIST ?= $(BUDGET_NETLIST)
 CHECK_BUDGETS ?= syn/budgets
 CHECK_LAYOUTS := ring0=g_ring[0].g_present.u_ring_stop ring1=g_ring[1].g_present.u_ring_stop \
   snoop0=g_ring[0].g_present.u_snoop_engine snoop1=g_ring[1].g_present.u_snoop_engine mshr=u_mshr_file \

@@ -53,6 +53,8 @@ def main():
     parser.add_argument("--period", type=float, default=3000)
     parser.add_argument("--uncertainty", type=float, default=60)
     parser.add_argument("--wire", type=int, default=100, help="wire share of a link between units (ps)")
+    parser.add_argument("--port", type=int, default=50,
+                        help="allowance of each side of a link for the buffer and wire at its pin (ps)")
     parser.add_argument("--step", type=int, default=10, help="budgets are rounded down to this step (ps)")
     parser.add_argument("--detail", help="a file for one line per link and bit")
     parser.add_argument("--origin", default="", help="what the netlist was built from")
@@ -141,19 +143,21 @@ def main():
                 continue
 
             # The sender keeps its arrival and the receivers their required
-            # time, and what is left over once the wire is paid is shared in
-            # proportion to the logic on either side
-            if arrival is None and required is None:
-                split = (usable - args.wire) / 2
-            elif required is None:
-                split = arrival + (usable - arrival - args.wire) / 2
+            # time, each side also keeps the port allowance for the buffer
+            # and the wire inside the unit at its pin, and what is left over
+            # once the wire between the units is paid is shared in proportion
+            # to the logic on either side. An input that no logic of the
+            # agent reads leaves the sender the whole cycle but the wire.
+            if required is None:
+                split = usable - args.wire
             elif arrival is None:
                 split = (required - args.wire) / 2
             else:
                 before = max(logic_arrival or 0.0, 0.0)
                 after = max(usable - logic_required, 0.0) if logic_required is not None else 0.0
                 share = before / (before + after) if before + after > 0 else 0.5
-                split = arrival + (required - arrival - args.wire) * share
+                left = required - arrival - args.wire - 2 * args.port
+                split = arrival + args.port + left * share
             for port in group["outputs"]:
                 split = min(split, time_of(port["required"]))
             split = min(max(floor_step(split), 0), int(usable) - args.wire)
