@@ -35,6 +35,14 @@ ifneq ($(filter snoop% tag,$(DESIGN_NICKNAME)),)
 export POST_MACRO_PLACE_TCL = $(SYN_DIR)/macro_pin_tracks.tcl
 endif
 
+# The tag array still had 34 router violations after that, where the vias of
+# neighbouring pins met on the M5 track at the pin edge. M3 and M5 are kept
+# out of a strip along each pin edge (syn/macro_pin_keepout.tcl), so the vias
+# move out along the pins' own M4 tracks.
+ifeq ($(DESIGN_NICKNAME),tag)
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/macro_pin_keepout.tcl
+endif
+
 # Slow corner for setup, fast corner for hold. The macros have one Liberty
 # view each, which serves both corners.
 export CORNER = WC
