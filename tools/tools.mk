@@ -20,6 +20,8 @@ SYNTH_TOOL := gatesyn tools/synth.tcl
 synth_summary = python3 tools/synth_summary.py $(1)
 # The same with the modules of SYNTH_KEEP_MODULES kept, for the layout
 SYNTH_KEPT_TOOL := gatesyn tools/synth_kept.tcl
+# The top's wiring alone, with the units kept exactly as written
+SYNTH_WIRING_TOOL := gatesyn tools/synth_wiring.tcl
 
 TOOL_VERSIONS := poppy --version; gatesyn --version; laypnr -version; eqcheck --version
 
