@@ -190,12 +190,14 @@ model:
 
 # Full size by default; SYNTH_TOP, SYNTH_FILES, SYNTH_DEFINES and
 # SYNTH_PARAMETERS pick another top, file list, build and top parameters,
-# SYNTH_DIR the output folder
+# SYNTH_DIR the output folder. SYNTH_SUMMARY empty skips the summary, for a
+# netlist of wiring only.
 SYNTH_TOP ?= tst_l2c
 SYNTH_FILES ?= $(TOP_LIST)
 SYNTH_DEFINES ?=
 SYNTH_PARAMETERS ?=
 SYNTH_DIR ?= $(BUILD)/synth
+SYNTH_SUMMARY ?= yes
 
 synth:
 	@mkdir -p $(SYNTH_DIR)
@@ -203,7 +205,7 @@ synth:
 	SYNTH_PARAMETERS="$(SYNTH_PARAMETERS)" SYNTH_SDC=syn/tst_l2c.sdc \
 	SYNTH_OUT=$(SYNTH_DIR) SYNTH_LIBS="$(SLOW_CELL_LIBS) $(MACRO_LIBS)" SYNTH_DONT_USE="$(DONT_USE_CELLS)" \
 	SYNTH_THREADS=$(SYNTH_THREADS) $(SYNTH_TOOL) > $(SYNTH_DIR)/synth.log 2>&1 || (tail -20 $(SYNTH_DIR)/synth.log; exit 1)
-	@$(call synth_summary,$(SYNTH_DIR)) | tee $(SYNTH_DIR)/summary.txt
+	@$(if $(SYNTH_SUMMARY),$(call synth_summary,$(SYNTH_DIR)) | tee $(SYNTH_DIR)/summary.txt)
 
 # Layout unit by unit. The full size is far past the 40,000 cells that the
 # requirements let one layout take, so make pnr lays out every part of the
@@ -215,7 +217,7 @@ synth:
 # 1's. The top adds wires and a reset synchronizer of two flops.
 PNR_UNITS := snoop0 snoop1 mshr data core tag ring0 ring1 evict regs
 BUDGET_DIR := $(BUILD)/budgets
-BUDGET_NETLIST := $(BUDGET_DIR)/synth/tst_l2c.v
+BUDGET_NETLIST := $(BUDGET_DIR)/wiring/tst_l2c.v
 PNR_LAYOUTS ?= $(PNR_UNITS)
 PNR_CORES ?= 2
 PNR_JOBS ?= 3
@@ -242,34 +244,60 @@ pnr: $(BUDGET_NETLIST)
 	  || status=1; exit $$status
 
 # One part: its own synthesis and layout, the flow's log in flow/flow.log.
+# A netlist that synthesis built for a slower clock is laid out all the same,
+# so that the layout's report gives the part's figure.
 # The flow's make runs serially, because its steps are not safe in parallel.
 pnr-layout-%:
 	@mkdir -p $(call layout_dir,$*)/flow
 	@printf '%s\n' $(PKG) $(LIB) $(call unit_files,$(call layout_unit,$*)) > $(call layout_dir,$*)/files.f
+	rm -f $(call layout_dir,$*)/synth/$(call layout_top,$*).v
 	UNIT_BUDGETS=$(CURDIR)/syn/budgets/$*.sdc $(MAKE) --no-print-directory synth SYNTH_TOP=$(call layout_top,$*) \
-	  SYNTH_FILES=$(call layout_dir,$*)/files.f SYNTH_PARAMETERS="$(layout_parameters.$*)" SYNTH_DIR=$(call layout_dir,$*)/synth
+	  SYNTH_FILES=$(call layout_dir,$*)/files.f SYNTH_PARAMETERS="$(layout_parameters.$*)" SYNTH_DIR=$(call layout_dir,$*)/synth \
+	  || test -f $(call layout_dir,$*)/synth/$(call layout_top,$*).v
 	cd $(call layout_dir,$*)/flow && MAKEFLAGS= $(call pnr_flow,$(CURDIR)/syn/config.mk,$(PNR_CORES)) \
 	  DESIGN_NAME=$(call layout_top,$*) DESIGN_NICKNAME=$* OPENROAD_HIERARCHICAL=0 \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/$(call layout_dir,$*)/synth/$(call layout_top,$*).v \
 	  > flow.log 2>&1 || (echo "$*: the flow stopped, see $(call layout_dir,$*)/flow/flow.log"; tail -5 flow.log; exit 1)
 
-# Port budgets of the units: the whole agent is synthesized with its units
-# kept and timed, every link between two units is split between sender and
+# Port budgets of the units. The agent is assembled from its units as make
+# pnr builds them, each synthesized alone under the budgets of syn/budgets
+# (a third of the cycle each way where it has none), on the top's wiring,
+# and timed. Every link between two units is then split between sender and
 # receiver, and syn/budgets gets one file of port delays for each layout.
-# The files are committed, so make pnr needs no run of this.
+# Each run starts from the last one's budgets, so a second run fits the
+# splits to units built under the first. The files are committed, so make
+# pnr needs no run of this.
 BUDGET_UNITS := ring0=g_ring[0].g_present.u_ring_stop ring1=g_ring[1].g_present.u_ring_stop \
   snoop0=g_ring[0].g_present.u_snoop_engine snoop1=g_ring[1].g_present.u_snoop_engine mshr=u_mshr_file \
   data=u_data_array core=u_core_port tag=u_tag_array evict=u_evict regs=u_regs
+BUDGET_JOBS ?= 4
+budget_unit_dir = $(BUDGET_DIR)/unit_$(1)
+budget_unit_netlist = $(call budget_unit_dir,$(1))/synth/$(call layout_top,$(1)).v
 
 $(BUDGET_NETLIST): $(shell cat $(TOP_LIST)) $(TOP_LIST) syn/tst_l2c.sdc
 	@mkdir -p $(BUDGET_DIR)
 	@cat $(TOP_LIST) > $(BUDGET_DIR)/files.f
-	UNIT_BUDGETS= $(MAKE) --no-print-directory synth SYNTH_TOOL="$(SYNTH_KEPT_TOOL)" SYNTH_KEEP_MODULES="$(WHOLE_KEEP)" \
-	  SYNTH_FILES=$(BUDGET_DIR)/files.f SYNTH_DIR=$(BUDGET_DIR)/synth
+	UNIT_BUDGETS= $(MAKE) --no-print-directory synth SYNTH_TOOL="$(SYNTH_WIRING_TOOL)" SYNTH_KEEP_MODULES="$(WHOLE_KEEP)" \
+	  SYNTH_FILES=$(BUDGET_DIR)/files.f SYNTH_DIR=$(BUDGET_DIR)/wiring SYNTH_SUMMARY=
+
+# A unit alone, as pnr-layout-% synthesizes it. A missed clock is no stop
+# here, because the assembled agent's timing is what the budgets need.
+budget-unit-%:
+	@mkdir -p $(call budget_unit_dir,$*)
+	@printf '%s\n' $(PKG) $(LIB) $(call unit_files,$(call layout_unit,$*)) > $(call budget_unit_dir,$*)/files.f
+	rm -f $(call budget_unit_netlist,$*)
+	UNIT_BUDGETS=$(wildcard $(CURDIR)/syn/budgets/$*.sdc) $(MAKE) --no-print-directory synth \
+	  SYNTH_TOP=$(call layout_top,$*) SYNTH_FILES=$(call budget_unit_dir,$*)/files.f \
+	  SYNTH_PARAMETERS="$(layout_parameters.$*)" SYNTH_DIR=$(call budget_unit_dir,$*)/synth || \
+	  test -f $(call budget_unit_netlist,$*)
 
 budgets: $(BUDGET_NETLIST)
+	$(MAKE) --no-print-directory -j $(BUDGET_JOBS) $(addprefix budget-unit-,$(PNR_UNITS))
+	python3 syn/compose_agent.py --wiring $(BUDGET_NETLIST) --out $(BUDGET_DIR)/agent.v \
+	  $(foreach pair,$(BUDGET_UNITS),--unit '$(pair)=$(call budget_unit_netlist,$(firstword $(subst =, ,$(pair))))=$(call \
+	  layout_top,$(firstword $(subst =, ,$(pair))))')
 	UNIT_BUDGETS= BUDGET_LEFS="$(ASAP7_LEFS)" BUDGET_LIBS="$(SLOW_CELL_LIBS) $(MACRO_LIBS)" \
-	  BUDGET_NETLIST=$(BUDGET_NETLIST) BUDGET_SDC=syn/tst_l2c.sdc BUDGET_OUT=$(BUDGET_DIR) \
+	  BUDGET_NETLIST=$(BUDGET_DIR)/agent.v BUDGET_SDC=syn/tst_l2c.sdc BUDGET_OUT=$(BUDGET_DIR) \
 	  $(BUDGET_TIMER) syn/port_budgets.tcl > $(BUDGET_DIR)/timing.log 2>&1 || (tail -20 $(BUDGET_DIR)/timing.log; exit 1)
 	python3 syn/port_budgets.py --timing $(BUDGET_DIR) --out syn/budgets --detail $(BUDGET_DIR)/links.tsv \
 	  --origin "the RTL of commit $$(git rev-parse --short HEAD)" $(addprefix --unit ,$(BUDGET_UNITS))

@@ -91,12 +91,38 @@ proc time_of {value} {
   return [format %.1f $value]
 }
 
+# A port's times are those of the cells on its net: the latest arrival at a
+# driver and the earliest required time at a load. A module's port has none
+# of its own, and where no cell beyond it reads the net, none at all.
+proc latest {pins property} {
+  set times {}
+  foreach pin $pins {
+    set value [get_property $pin $property]
+    if {$value ne "" && ![string match "*INF*" $value]} {
+      lappend times $value
+    }
+  }
+  return $times
+}
+
 proc sample {units} {
   set times {}
   foreach unit $units {
     foreach pin [get_pins [get_full_name $unit]/*] {
-      dict set times [get_full_name $pin] \
-        [list [time_of [get_property $pin arrival_max]] [time_of [get_property $pin required_max]]]
+      set arrivals {}
+      set requireds {}
+      set net [get_nets -quiet -of_objects $pin]
+      if {$net ne "" && ![catch {sta::net_driver_pins $net} drivers] && ![catch {sta::net_load_pins $net} loads]} {
+        set arrivals [latest $drivers arrival_max]
+        set requireds [latest $loads required_max]
+      } else {
+        # A net that repair split at the top: the module port's own times
+        set arrivals [latest [list $pin] arrival_max]
+        set requireds [latest [list $pin] required_max]
+      }
+      set arrival [expr {$arrivals eq "" ? "none" : [format %.1f [tcl::mathfunc::max {*}$arrivals]]}]
+      set required [expr {$requireds eq "" ? "none" : [format %.1f [tcl::mathfunc::min {*}$requireds]]}]
+      dict set times [get_full_name $pin] [list $arrival $required]
     }
   }
   return $times
