@@ -149,7 +149,6 @@ module tst_snoop_engine #(
   logic             evict_queue_ready;
   error_event_t     pipe_error;
   busy_line_t       [DirtyLines-1:0] dirty_lines;
-  busy_line_t       [           1:0] s0_lines;
 
   tst_snoop_pipe #(
     .CFG           (CFG),
@@ -166,7 +165,6 @@ module tst_snoop_engine #(
     .active_i          (active_i),
     .snoop_req_i       (snoop_req_i),
     .busy_o            (busy_o),
-    .s0_lines_o        (s0_lines),
     .tag_rd_o          (tag_rd_o),
     .tag_rd_ways_i     (tag_rd_ways_i),
     .tag_wr_o          (pipe_tag_wr),
@@ -279,8 +277,7 @@ module tst_snoop_engine #(
     .insert_i           (insert),
     .free_o             (pool_free),
     .count_o            (pool_count),
-    .s0_lines_i         (s0_lines),
-    .s1_line_i          (busy_o[1]),
+    .busy_i             (busy_o[1:0]),
     .victim_view_i      (victim_view_i),
     .open_entries_i     (open_entries),
     .open_free_o        (open_release),

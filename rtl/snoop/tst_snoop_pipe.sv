@@ -29,8 +29,6 @@ module tst_snoop_pipe #(
   input  ring_req_t                                            snoop_req_i,
   /* verilator lint_on UNUSEDSIGNAL */
   output tst_pkg::busy_line_t       [tst_pkg::SnoopStages-1:0] busy_o,
-  // stage 0's two candidates, the passing request and the return lookup
-  output tst_pkg::busy_line_t       [                     1:0] s0_lines_o,
   // snoop tag copy
   output tst_pkg::busy_line_t                                  tag_rd_o,
   input  tst_pkg::tag_way_t         [            CFG.WAYS-1:0] tag_rd_ways_i,
@@ -109,11 +107,6 @@ module tst_snoop_pipe #(
   assign lookup_valid       = !req_valid && active_i && ret_head_valid_i;
   assign s0_valid           = req_valid || lookup_valid;
   assign s0_addr            = req_valid ? snoop_req_i.addr : ret_padded[ret_head_idx_i].addr;
-
-  assign s0_lines_o[0].valid = req_valid;
-  assign s0_lines_o[0].addr  = snoop_req_i.addr;
-  assign s0_lines_o[1].valid = lookup_valid;
-  assign s0_lines_o[1].addr  = ret_padded[ret_head_idx_i].addr;
 
   assign tag_rd_o.valid     = s0_valid;
   assign tag_rd_o.addr      = s0_addr;

@@ -22,9 +22,7 @@ module tst_snoop_pool #(
   input  desc_t                                                     insert_i,
   output logic                      [                   SlotBits:0] free_o,
   output logic                      [                   SlotBits:0] count_o,
-  // stage 0's two candidates, at most one valid, and stage 1
-  input  tst_pkg::busy_line_t       [                          1:0] s0_lines_i,
-  input  tst_pkg::busy_line_t                                       s1_line_i,
+  input  tst_pkg::busy_line_t       [                          1:0] busy_i,
   input  tst_pkg::victim_view_t     [              CFG.VICTIMS-1:0] victim_view_i,
   input  open_entry_t               [              OpenEntries-1:0] open_entries_i,
   output logic                      [              OpenEntries-1:0] open_free_o,
@@ -222,12 +220,9 @@ module tst_snoop_pool #(
     return r;
   endfunction
 
-  // Stage 0's line is compared against both of its candidates, so that the
-  // compare does not wait for stage 0's choice between them
   function automatic logic line_in_stage01(line_addr_t addr);
-    return (s0_lines_i[0].valid && (s0_lines_i[0].addr == addr)) ||
-           (s0_lines_i[1].valid && (s0_lines_i[1].addr == addr)) ||
-           (s1_line_i.valid && (s1_line_i.addr == addr));
+    return (busy_i[0].valid && (busy_i[0].addr == addr)) ||
+           (busy_i[1].valid && (busy_i[1].addr == addr));
   endfunction
 
   function automatic logic line_stored(line_addr_t addr);
@@ -345,38 +340,19 @@ module tst_snoop_pool #(
     tok_desc = desc_q[tok_slot];
   end
 
-  // Each slot's token message is built from its own registers, and the
-  // oldest candidate's is picked last by an AND-OR select. With no candidate
-  // slot 0's message shows, as a binary select of index 0 would give.
-  ring_tok_t [Slots-1:0] tok_msg;
-  logic      [Slots-1:0] tok_pick;
-
   always_comb begin
-    for (int i = 0; i < Slots; i++) begin
-      tok_msg[i]               = '0;
-      tok_msg[i].valid         = 1'b1;
-      tok_msg[i].addr          = desc_q[i].desc.addr;
-      tok_msg[i].tokens        = desc_q[i].desc.tokens;
-      tok_msg[i].store_pending = desc_q[i].desc.store_pending;
-      tok_msg[i].fdest         = desc_q[i].desc.fdest;
-      tok_msg[i].dest          = desc_q[i].desc.dest;
-      if (desc_q[i].open_valid) begin
-        tok_msg[i].dest          = open_padded[desc_q[i].open_idx].dest;
-        tok_msg[i].fdest         = open_padded[desc_q[i].open_idx].fdest;
-        tok_msg[i].store_pending = open_padded[desc_q[i].open_idx].store_pending;
-      end
-    end
-  end
-
-  always_comb begin
-    tok_pick    = tok_sel;
-    tok_pick[0] = tok_sel[0] || (tok_sel == '0);
-    tok_inject_valid_o = |tok_sel;
-    tok_inject_o       = '0;
-    for (int i = 0; i < Slots; i++) begin
-      if (tok_pick[i]) begin
-        tok_inject_o = tok_inject_o | tok_msg[i];
-      end
+    tok_inject_valid_o         = |tok_sel;
+    tok_inject_o               = '0;
+    tok_inject_o.valid         = 1'b1;
+    tok_inject_o.addr          = tok_desc.desc.addr;
+    tok_inject_o.tokens        = tok_desc.desc.tokens;
+    tok_inject_o.store_pending = tok_desc.desc.store_pending;
+    tok_inject_o.fdest         = tok_desc.desc.fdest;
+    tok_inject_o.dest          = tok_desc.desc.dest;
+    if (tok_desc.open_valid) begin
+      tok_inject_o.dest          = open_padded[tok_desc.open_idx].dest;
+      tok_inject_o.fdest         = open_padded[tok_desc.open_idx].fdest;
+      tok_inject_o.store_pending = open_padded[tok_desc.open_idx].store_pending;
     end
   end
 
@@ -791,11 +767,6 @@ module tst_snoop_pool #(
   a_free_fifo_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) free_push |-> !free_full || free_pop)
   else $error("tst_snoop_pool: way-free queue overflow");
-
-  // The token message is picked by an AND-OR select, so one slot at most
-  a_token_pick_single :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(tok_sel))
-  else $error("tst_snoop_pool: two token messages picked at once");
 
   a_token_message_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
