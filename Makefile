@@ -248,7 +248,7 @@ pnr: $(BUDGET_NETLIST)
 # so that the layout's report gives the part's figure.
 # The flow's make runs serially, because its steps are not safe in parallel.
 pnr-layout-%:
-	@mkdir -p $(call layout_dir,$*)/flow
+	@rm -rf $(call layout_dir,$*)/flow; mkdir -p $(call layout_dir,$*)/flow
 	@printf '%s\n' $(PKG) $(LIB) $(call unit_files,$(call layout_unit,$*)) > $(call layout_dir,$*)/files.f
 	rm -f $(call layout_dir,$*)/synth/$(call layout_top,$*).v
 	UNIT_BUDGETS=$(CURDIR)/syn/budgets/$*.sdc $(MAKE) --no-print-directory synth SYNTH_TOP=$(call layout_top,$*) \
