@@ -31,11 +31,10 @@ TOOL_VERSIONS := poppy --version; gatesyn --version; laypnr -version; eqcheck --
 # The hook after the netlist is read stores -keep_module_ports in the design,
 # so that kept modules keep their ports through repair, for the proof unit by
 # unit. PNR_KEEP_MODULES=1 on the flow's command line does not set it.
-PNR_ROUTER := /usr/local/bin/laypnr
+PNR_ROUTER := $(shell command -v laypnr)
 
-# Static timing of a netlist by a Tcl script of OpenROAD commands, as the
-# port budgets take it
-BUDGET_TIMER := $(PNR_ROUTER) -exit
+# Static timing of the assembled agent for the port budgets
+BUDGET_TIMER := $(PNR_ROUTER) -exit $(CURDIR)/tools/port_budgets.tcl
 pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1) OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(2) \
   PRE_CTS_TCL=$(CURDIR)/tools/port_clock.tcl POST_SYNTH_TCL=$(CURDIR)/tools/keep_module_ports.tcl
 

@@ -1,5 +1,7 @@
 # Times at the ports of the agent's units, for syn/port_budgets.py. Reads the
-# whole agent's netlist with its units kept, buffers the nets of high
+# agent assembled from its units as each is synthesized alone, and the
+# arrival_max and required_max properties of pins and ports are the router's
+# own, which OpenROAD does not have. Buffers the nets of high
 # fan-out as the layout would, and writes one line for every port bit of every
 # unit: the top-level net it joins, the latest arrival and earliest required
 # time with the agent's own port budgets, and the same with those budgets at
