@@ -298,7 +298,7 @@ budgets: $(BUDGET_NETLIST)
 	  layout_top,$(firstword $(subst =, ,$(pair))))')
 	UNIT_BUDGETS= BUDGET_LEFS="$(ASAP7_LEFS)" BUDGET_LIBS="$(SLOW_CELL_LIBS) $(MACRO_LIBS)" \
 	  BUDGET_NETLIST=$(BUDGET_DIR)/agent.v BUDGET_SDC=syn/tst_l2c.sdc BUDGET_OUT=$(BUDGET_DIR) \
-	  $(BUDGET_TIMER) syn/port_budgets.tcl > $(BUDGET_DIR)/timing.log 2>&1 || (tail -20 $(BUDGET_DIR)/timing.log; exit 1)
+	  $(BUDGET_TIMER) > $(BUDGET_DIR)/timing.log 2>&1 || (tail -20 $(BUDGET_DIR)/timing.log; exit 1)
 	python3 syn/port_budgets.py --timing $(BUDGET_DIR) --out syn/budgets --detail $(BUDGET_DIR)/links.tsv \
 	  --origin "the RTL of commit $$(git rev-parse --short HEAD)" $(addprefix --unit ,$(BUDGET_UNITS))
 	$(MAKE) --no-print-directory check-budgets

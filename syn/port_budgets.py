@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 """Split every link between two units of the agent into the sender's and the
-receiver's budget, from the times that syn/port_budgets.tcl took on the whole
+receiver's budget, from the times that tools/port_budgets.tcl took on the whole
 agent, and write one SDC file of port delays for each unit layout."""
 
 import argparse
