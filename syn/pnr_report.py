@@ -2,6 +2,8 @@
 """Table of routed layouts from the flow's reports."""
 
 import argparse
+import json
+import math
 import re
 import sys
 from pathlib import Path
@@ -17,19 +19,25 @@ def read_summary(path):
     if not path.is_file():
         raise MissingSection(f"{path} is missing")
     fields = {}
+
+    def put(key, value):
+        if key in fields:
+            raise MissingSection(f"{path}: {key} given twice")
+        fields[key] = value
+
     for line in path.read_text().splitlines():
         words = line.split()
         if not words:
             continue
         if words[0] == "routed" and len(words) == 2:
-            fields["routed"] = words[1] == "1"
+            put("routed", words[1] == "1")
         elif words[0] == "area" and len(words) == 2:
-            fields["area"] = float(words[1])
+            put("area", float(words[1]))
         elif words[0] == "die" and len(words) == 3:
-            fields["die"] = (float(words[1]), float(words[2]))
-        elif words[0] == "corner" and len(words) == 6:
-            fields[f"{words[1]} setup"] = float(words[3])
-            fields[f"{words[1]} hold"] = float(words[5])
+            put("die", (float(words[1]), float(words[2])))
+        elif words[0] == "corner" and len(words) == 6 and words[2] == "setup" and words[4] == "hold":
+            put(f"{words[1]} setup", slack(path, words[1], words[3]))
+            put(f"{words[1]} hold", slack(path, words[1], words[5]))
         else:
             raise MissingSection(f"{path}: unparsed line '{line}'")
     needed = ["routed", "area", "die"] + [f"{c} {k}" for c in CORNERS for k in ("setup", "hold")]
@@ -39,11 +47,35 @@ def read_summary(path):
     return fields
 
 
-def count_drc(path):
-    # The router writes one block per violation, each opened by its type
+def slack(path, corner, text):
+    # A corner with no timed path reports a huge or undefined slack, which
+    # must not pass. A slack printed as -0.0 was negative before rounding.
+    value = float(text)
+    if not math.isfinite(value) or abs(value) >= 1e6:
+        raise MissingSection(f"{path}: corner {corner} has no timed path ({text})")
+    return value
+
+
+def negative(value):
+    return value < 0 or math.copysign(1.0, value) < 0
+
+
+def count_drc(path, metrics):
+    # The router writes one block per violation, each opened by its type, and
+    # caps the report, so its own count in the step's metrics must agree
     if not path.is_file():
         raise MissingSection(f"{path} is missing")
-    return sum(1 for line in path.read_text().splitlines() if line.startswith("violation type"))
+    if not metrics.is_file():
+        raise MissingSection(f"{metrics} is missing")
+    listed = sum(1 for line in path.read_text().splitlines() if line.startswith("violation type"))
+    counts = json.loads(metrics.read_text())
+    try:
+        counted = int(counts["detailedroute__route__drc_errors"]) + int(counts["detailedroute__route__drc_errors_not_counted"])
+    except (KeyError, TypeError, ValueError):
+        raise MissingSection(f"{metrics}: no violation count of the router")
+    if listed != counted and not (counted > listed > 0):
+        raise MissingSection(f"{path}: {listed} violations listed, the router counted {counted}")
+    return max(listed, counted)
 
 
 def step_times(log_dir):
@@ -57,7 +89,7 @@ def step_times(log_dir):
         times = re.findall(r"Elapsed time: ([0-9:.]+)\[h:\]min:sec", text)
         memory = re.findall(r"Peak memory: (\d+)KB", text)
         if not times:
-            continue
+            raise MissingSection(f"{log}: no elapsed time")
         parts = [float(part) for part in times[-1].split(":")]
         while len(parts) < 3:
             parts.insert(0, 0.0)
@@ -75,7 +107,7 @@ def layout_row(work_home, nickname):
     row = [
         nickname,
         "yes" if summary["routed"] else "no",
-        str(count_drc(reports / "5_route_drc.rpt")),
+        str(count_drc(reports / "5_route_drc.rpt", logs / "5_2_route.json")),
     ]
     row += [f"{summary[f'{c} {k}']:.1f}" for c in CORNERS for k in ("setup", "hold")]
     width, height = summary["die"]
@@ -83,7 +115,7 @@ def layout_row(work_home, nickname):
     row += [f"{summary['area']:,.0f}", f"{width:.0f} x {height:.0f}"]
     row += [f"{sum(seconds for _, seconds, _ in steps) / 60:.0f}", f"{max(peak for _, _, peak in steps):.1f}"]
     slacks = [summary[f"{c} {k}"] for c in CORNERS for k in ("setup", "hold")]
-    met = summary["routed"] and row[2] == "0" and min(slacks) >= 0
+    met = summary["routed"] and row[2] == "0" and not any(negative(value) for value in slacks)
     return row + ["yes" if met else "no"]
 
 
