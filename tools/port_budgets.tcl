@@ -130,6 +130,10 @@ proc sample {units} {
   return $times
 }
 
+# The assembled agent's own timing before any wire, for the log
+report_worst_slack -max -digits 1
+report_checks -path_delay max -digits 1
+
 set with_ports [sample $units]
 set port_times {}
 dict for {name wiring} $port_nets {
