@@ -72,7 +72,7 @@ VERILATOR_SIM := verilator "$(VERILATOR_COMPILE)" "$(VERILATOR_RUN)" "$(VERILATO
 TEST_SIMS := --sim $(VERILATOR_SIM) --sim second "$(SIM_COMPILE)" "$(SIM_RUN)" "$(SIM_ERROR_RE)"
 
 .PHONY: all lint elab test regress coverage formal model synth budgets pnr pnr-whole pnr-small equiv equiv-whole gates mutants
-.PHONY: mutants-draw check-budgets check-budgets-test
+.PHONY: mutants-draw check-budgets check-budgets-test budget-slack
 .PHONY: versions clean FORCE
 
 all: lint elab test
@@ -302,6 +302,17 @@ budgets: $(BUDGET_NETLIST)
 	python3 syn/port_budgets.py --timing $(BUDGET_DIR) --out syn/budgets --detail $(BUDGET_DIR)/links.tsv \
 	  --origin "the RTL of commit $$(git rev-parse --short HEAD)" $(addprefix --unit ,$(BUDGET_UNITS))
 	$(MAKE) --no-print-directory check-budgets
+
+# The assembled agent of the last make budgets timed again, without writing
+# syn/budgets: its worst slack and latest path before any wire.
+budget-slack:
+	@test -f $(BUDGET_DIR)/agent.v || { echo "no $(BUDGET_DIR)/agent.v: run make budgets first"; exit 1; }
+	@mkdir -p $(BUDGET_DIR)/slack
+	UNIT_BUDGETS= BUDGET_LEFS="$(ASAP7_LEFS)" BUDGET_LIBS="$(SLOW_CELL_LIBS) $(MACRO_LIBS)" \
+	  BUDGET_NETLIST=$(BUDGET_DIR)/agent.v BUDGET_SDC=syn/tst_l2c.sdc BUDGET_OUT=$(BUDGET_DIR)/slack \
+	  $(BUDGET_TIMER) > $(BUDGET_DIR)/slack/timing.log 2>&1 || (tail -20 $(BUDGET_DIR)/slack/timing.log; exit 1)
+	@grep -m1 '^worst slack max' $(BUDGET_DIR)/slack/timing.log || { echo "no worst slack in $(BUDGET_DIR)/slack/timing.log"; exit 1; }
+	@grep -m1 -A1 '^Startpoint' $(BUDGET_DIR)/slack/timing.log; grep -m1 '^Endpoint' $(BUDGET_DIR)/slack/timing.log
 
 # The whole agent in one layout, with the units kept as modules, and the
 # 16-set build flat. Neither is a release criterion, and neither has met it.
